@@ -2,6 +2,16 @@
 // kvr_pkg.sv : configuration, fixed types and register map
 // -----------------------------------------------------------------------------
 
+`ifndef KVR_ZMAX
+`define KVR_ZMAX 128
+`endif
+`ifndef KVR_APP_WIDTH
+`define KVR_APP_WIDTH 8
+`endif
+`ifndef KVR_WEIGHT_WIDTH
+`define KVR_WEIGHT_WIDTH 6
+`endif
+
 package kvr_pkg;
 
   // ===========================================================================
@@ -24,27 +34,11 @@ package kvr_pkg;
     int unsigned QueueDepth;
   } kvr_cfg_t;
 
+  // Build-time overrides select the layout build and the parameter builds
   localparam kvr_cfg_t KvrDefaultCfg = '{
-      ZMax:        128,
-      AppWidth:    8,
-      WeightWidth: 6,
-      LlrWidth:    6,
-      MagWidth:    5,
-      OffsetWidth: 3,
-      MaxLayers:   12,
-      MaxCols:     48,
-      MaxDegree:   32,
-      MaxEdges:    512,
-      MaxIter:     32,
-      Profiles:    8,
-      QueueDepth:  8
-  };
-
-  // Layout build: same config, 32 lanes
-  localparam kvr_cfg_t KvrLayoutCfg = '{
-      ZMax:        32,
-      AppWidth:    8,
-      WeightWidth: 6,
+      ZMax:        `KVR_ZMAX,
+      AppWidth:    `KVR_APP_WIDTH,
+      WeightWidth: `KVR_WEIGHT_WIDTH,
       LlrWidth:    6,
       MagWidth:    5,
       OffsetWidth: 3,

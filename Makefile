@@ -1,0 +1,92 @@
+# -----------------------------------------------------------------------------
+# Makefile : build, lint, test and implementation entry points
+# -----------------------------------------------------------------------------
+
+ROOT    := $(abspath .)
+BUILD   ?= $(ROOT)/build
+PYTHON  ?= python3
+JOBS    ?= $(shell nproc)
+
+RTL_F   := $(ROOT)/rtl/kvr_top.f
+UNITS   := ram rot wram cnu sched csr ingest egress
+
+# Shipped builds: default (ZMax 128) and layout (ZMax 32)
+LINT_BUILDS := 128 32
+
+.PHONY: ci lint elab test unit-tests model-tests sw-check top-tests \
+        perf accuracy params formal synth pnr mutants clean
+
+# =============================================================================
+# CI entry
+# =============================================================================
+
+ci: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint:
+	@set -e; for z in $(LINT_BUILDS); do \
+	  echo "lint: verilator ZMax $$z"; \
+	  verilator --lint-only -Wall -Wno-MULTITOP \
+	    +define+KVR_ZMAX=$$z -F $(RTL_F) $(ROOT)/rtl/kvr_lint.vlt --top-module kvr_top; \
+	  echo "lint: slang ZMax $$z"; \
+	  slang -q -DKVR_ZMAX=$$z -F $(RTL_F) --top kvr_top; \
+	done
+	@echo "lint: clean"
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c $(ROOT)/syn/elab.tcl
+	@echo "elab: clean"
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+test: sw-check model-tests unit-tests top-tests
+
+sw-check:
+	$(PYTHON) $(ROOT)/sw/check_regs.py
+
+model-tests:
+	$(PYTHON) $(ROOT)/dv/model/test_model.py
+
+unit-tests:
+	@set -e; for u in $(UNITS); do \
+	  echo "unit: $$u"; \
+	  $(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$$u test BUILD=$(BUILD)/unit/$$u; \
+	done
+
+top-tests:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/tb test BUILD=$(BUILD)/tb
+
+perf:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/tb perf BUILD=$(BUILD)/tb
+
+params:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/tb params BUILD=$(BUILD)/tb
+
+accuracy:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/tb accuracy BUILD=$(BUILD)/tb
+
+formal:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/formal formal BUILD=$(BUILD)/formal
+
+# =============================================================================
+# Implementation (outside CI)
+# =============================================================================
+
+synth:
+	$(MAKE) --no-print-directory -C $(ROOT)/syn synth BUILD=$(BUILD)/synth ZMAX=128
+
+pnr:
+	$(MAKE) --no-print-directory -C $(ROOT)/syn pnr BUILD=$(BUILD)/pnr ZMAX=32
+
+clean:
+	rm -rf $(BUILD)

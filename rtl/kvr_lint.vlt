@@ -1,0 +1,5 @@
+// -----------------------------------------------------------------------------
+// kvr_lint.vlt : Verilator lint waivers with reasons
+// -----------------------------------------------------------------------------
+
+`verilator_config
