@@ -4,19 +4,21 @@
 
 yosys -import
 set root [file normalize [file join [file dirname [info script]] ..]]
+set lib  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Macros and the clock-gate cell as black boxes with known pin directions
+read_liberty -lib $lib/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+foreach macro [glob $lib/fakeram*.lib $lib/fakeregfile*.lib] {
+  read_liberty -lib $macro
+}
 
 read_slang -F $root/rtl/kvr_top.f --top kvr_top
 hierarchy -check -top kvr_top
-proc
+yosys proc
 opt_clean
 
-# Latches are intended only inside the clock-gate model
-set latches [split [string trim [yosys select -list t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u]] "\n"]
-foreach cell $latches {
-  if {$cell ne "" && ![string match "kvr_icg*" $cell]} {
-    error "unintended latch: $cell"
-  }
-}
+# No latch anywhere: the clock gate is the library cell in this view
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u
 
 # Undriven nets, multiple drivers and combinational loops
 check -assert
