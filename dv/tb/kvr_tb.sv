@@ -1,0 +1,440 @@
+// -----------------------------------------------------------------------------
+// kvr_tb.sv : top-level testbench and case script interpreter
+// -----------------------------------------------------------------------------
+
+`ifndef KVR_ZMAX
+`define KVR_ZMAX 128
+`endif
+`ifndef KVR_APP_WIDTH
+`define KVR_APP_WIDTH 8
+`endif
+`ifndef KVR_WEIGHT_WIDTH
+`define KVR_WEIGHT_WIDTH 6
+`endif
+
+module kvr_tb;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  function automatic kvr_pkg::kvr_cfg_t tb_config();
+    kvr_pkg::kvr_cfg_t cfg = kvr_pkg::KvrDefaultCfg;
+    cfg.ZMax        = `KVR_ZMAX;
+    cfg.AppWidth    = `KVR_APP_WIDTH;
+    cfg.WeightWidth = `KVR_WEIGHT_WIDTH;
+    return cfg;
+  endfunction
+
+  localparam kvr_pkg::kvr_cfg_t TbCfg = tb_config();
+
+  localparam int unsigned HalfPeriod = 5;
+  localparam int unsigned InitialReset = 4;
+  localparam int unsigned MaxFailures = 50;
+  localparam int unsigned QuietCycles = 100;
+
+  // ===========================================================================
+  // Clock, reset and port signals
+  // ===========================================================================
+
+  logic        clk;
+  logic        rst_ni;
+
+  logic [16:0] s_axil_awaddr;
+  logic        s_axil_awvalid;
+  logic        s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [ 3:0] s_axil_wstrb;
+  logic        s_axil_wvalid;
+  logic        s_axil_wready;
+  logic [ 1:0] s_axil_bresp;
+  logic        s_axil_bvalid;
+  logic        s_axil_bready;
+  logic [16:0] s_axil_araddr;
+  logic        s_axil_arvalid;
+  logic        s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [ 1:0] s_axil_rresp;
+  logic        s_axil_rvalid;
+  logic        s_axil_rready;
+
+  logic [63:0] s_axis_tdata;
+  logic        s_axis_tvalid;
+  logic        s_axis_tready;
+  logic        s_axis_tlast;
+
+  logic [63:0] m_axis_tdata;
+  logic [ 7:0] m_axis_tkeep;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic        m_axis_tlast;
+
+  logic        irq;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HalfPeriod) clk = ~clk;
+  end
+
+  initial forever @(posedge clk) kvr_tb_pkg::cycle++;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  kvr_top #(
+      .Cfg(TbCfg)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tlast  (s_axis_tlast),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .irq_o         (irq)
+  );
+
+  bind kvr_top kvr_tb_checks u_tb_checks (.*);
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+
+  kvr_axil_master u_axil (
+      .clk_i    (clk),
+      .rst_ni   (rst_ni),
+      .awaddr_o (s_axil_awaddr),
+      .awvalid_o(s_axil_awvalid),
+      .awready_i(s_axil_awready),
+      .wdata_o  (s_axil_wdata),
+      .wstrb_o  (s_axil_wstrb),
+      .wvalid_o (s_axil_wvalid),
+      .wready_i (s_axil_wready),
+      .bresp_i  (s_axil_bresp),
+      .bvalid_i (s_axil_bvalid),
+      .bready_o (s_axil_bready),
+      .araddr_o (s_axil_araddr),
+      .arvalid_o(s_axil_arvalid),
+      .arready_i(s_axil_arready),
+      .rdata_i  (s_axil_rdata),
+      .rresp_i  (s_axil_rresp),
+      .rvalid_i (s_axil_rvalid),
+      .rready_o (s_axil_rready)
+  );
+
+  kvr_axis_source u_source (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .tdata_o (s_axis_tdata),
+      .tvalid_o(s_axis_tvalid),
+      .tready_i(s_axis_tready),
+      .tlast_o (s_axis_tlast)
+  );
+
+  kvr_axis_sink u_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .tdata_i (m_axis_tdata),
+      .tkeep_i (m_axis_tkeep),
+      .tvalid_i(m_axis_tvalid),
+      .tready_o(m_axis_tready),
+      .tlast_i (m_axis_tlast)
+  );
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  logic traffic_pending;
+  logic command_busy;
+  logic sink_held;
+  logic watchdog_expired;
+
+  initial begin
+    traffic_pending = 1'b0;
+    command_busy = 1'b0;
+    sink_held = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    traffic_pending <= (u_source.pending() != 0) || (u_sink.pending() != 0) || command_busy;
+    sink_held <= u_sink.held();
+  end
+
+  kvr_tb_watchdog u_watchdog (
+      .clk_i    (clk),
+      .active_i (traffic_pending),
+      .paused_i (sink_held),
+      .expired_o(watchdog_expired)
+  );
+
+  // ===========================================================================
+  // End of test
+  // ===========================================================================
+
+  task automatic finish_test();
+    if (u_source.pending() != 0) begin
+      kvr_tb_pkg::check_fail($sformatf("%0d input beats never accepted", u_source.pending()));
+    end
+    if (u_sink.pending() != 0) begin
+      kvr_tb_pkg::check_fail($sformatf("%0d expected output beats never arrived", u_sink.pending()
+                             ));
+    end
+    if (kvr_tb_pkg::jobs_outstanding != 0) begin
+      kvr_tb_pkg::check_fail(
+          $sformatf("%0d accepted jobs without a status beat", kvr_tb_pkg::jobs_outstanding));
+    end
+    if (kvr_tb_pkg::checks_passed == 0 && kvr_tb_pkg::checks_failed == 0) begin
+      kvr_tb_pkg::check_fail("the case checked nothing");
+    end
+
+    $display("%0d passed, %0d failed", kvr_tb_pkg::checks_passed, kvr_tb_pkg::checks_failed);
+    if (kvr_tb_pkg::checks_failed != 0) $fatal(1, "case %s failed", kvr_tb_pkg::case_name);
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    if (watchdog_expired || kvr_tb_pkg::checks_failed >= MaxFailures) finish_test();
+  end
+
+  // ===========================================================================
+  // Script parsing
+  // ===========================================================================
+
+  typedef string tokens_t[$];
+
+  function automatic tokens_t split_line(string line);
+    tokens_t tokens;
+    string   word = "";
+    for (int i = 0; i < line.len(); i++) begin
+      byte character = line[i];
+      if (character == "#") break;
+      // Tab, line feed, carriage return or space
+      if (character inside {8'd9, 8'd10, 8'd13, 8'd32}) begin
+        if (word.len() != 0) tokens.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(character)};
+      end
+    end
+    if (word.len() != 0) tokens.push_back(word);
+    return tokens;
+  endfunction
+
+  function automatic bit parse_hex(string text, output logic [63:0] value);
+    value = '0;
+    if (text.len() == 0 || text.len() > 16) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte character = text[i];
+      logic [3:0] digit;
+      if (character >= "0" && character <= "9") digit = 4'(int'(character) - "0");
+      else if (character >= "a" && character <= "f") digit = 4'(int'(character) - "a" + 10);
+      else if (character >= "A" && character <= "F") digit = 4'(int'(character) - "A" + 10);
+      else return 1'b0;
+      value = {value[59:0], digit};
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit parse_decimal(string text, output longint unsigned value);
+    value = 0;
+    if (text.len() == 0) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte character = text[i];
+      if (character < "0" || character > "9") return 1'b0;
+      value = value * 10 + longint'(character) - longint'("0");
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Script commands
+  // ===========================================================================
+
+  task automatic run_command(tokens_t tokens, int line_number);
+    string                  command = tokens[0];
+    string                  where = $sformatf("line %0d (%s)", line_number, command);
+    logic            [63:0] field                                                    [4];
+    longint unsigned        count;
+    bit                     ok = 1'b1;
+    logic            [31:0] data;
+    logic            [ 1:0] resp;
+
+    // Every command but wait counts as stalled while it takes no step
+    command_busy = command != "wait";
+
+    case (command)
+      "wr": begin
+        ok = tokens.size() == 4;
+        for (int i = 1; i < 4 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) begin
+          u_axil.write(field[0][16:0], field[1][31:0], resp);
+          kvr_tb_pkg::check(resp == field[2][1:0], $sformatf(
+                            "%s: write %05h data %08h, expected resp %0d, got %0d",
+                            where,
+                            field[0][16:0],
+                            field[1][31:0],
+                            field[2][1:0],
+                            resp
+                            ));
+        end
+      end
+
+      "rd": begin
+        ok = tokens.size() == 5;
+        for (int i = 1; i < 5 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) begin
+          u_axil.read(field[0][16:0], data, resp);
+          kvr_tb_pkg::check(resp == field[3][1:0] && (data & field[2][31:0]) == field[1][31:0],
+                            $sformatf(
+                            "%s: read %05h, expected data %08h mask %08h resp %0d, got data %08h resp %0d",
+                            where,
+                            field[0][16:0],
+                            field[1][31:0],
+                            field[2][31:0],
+                            field[3][1:0],
+                            data,
+                            resp
+                            ));
+        end
+      end
+
+      "in": begin
+        ok = tokens.size() == 3;
+        for (int i = 1; i < 3 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) u_source.push(field[0][0], field[1]);
+      end
+
+      "out": begin
+        ok = tokens.size() == 4 || tokens.size() == 5;
+        field[3] = '1;
+        for (int i = 1; i < tokens.size() && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) u_sink.expect_beat(field[0][0], field[1][7:0], field[2], field[3]);
+      end
+
+      "wait": begin
+        ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
+        if (ok) repeat (int'(count)) @(posedge clk);
+      end
+
+      "drain": begin
+        ok = tokens.size() == 1;
+        while (ok && (u_source.pending() != 0 || u_sink.pending() != 0)) @(posedge clk);
+      end
+
+      "irq": begin
+        ok = tokens.size() == 2 && parse_hex(tokens[1], field[0]);
+        if (ok) begin
+          kvr_tb_pkg::check(irq == field[0][0], $sformatf(
+                            "%s: expected irq_o %0d, got %0d", where, field[0][0], irq));
+        end
+      end
+
+      "reset": begin
+        ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
+        if (ok) begin
+          rst_ni <= 1'b0;
+          repeat (count == 0 ? 1 : int'(count)) @(posedge clk);
+          rst_ni <= 1'b1;
+        end
+      end
+
+      "mark": begin
+        ok = tokens.size() == 2;
+        if (ok) $display("mark %s %0d", tokens[1], kvr_tb_pkg::cycle);
+      end
+
+      "sinkhold": begin
+        ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
+        if (ok) u_sink.hold(int'(count));
+      end
+
+      default: ok = 1'b0;
+    endcase
+
+    if (!ok) kvr_tb_pkg::check_fail($sformatf("line %0d: cannot run '%s'", line_number, command));
+    command_busy = 1'b0;
+    kvr_tb_pkg::progress = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  initial begin
+    string case_dir;
+    string script_path;
+    int    script;
+    string line;
+    int    line_number;
+    int unsigned seed;
+    int unsigned src_gap;
+    int unsigned sink_stall;
+
+    seed        = 1;
+    src_gap     = 0;
+    sink_stall  = 0;
+    line_number = 0;
+
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("src_gap=%d", src_gap));
+    void'($value$plusargs("sink_stall=%d", sink_stall));
+    case_dir = "";
+    void'($value$plusargs("case=%s", case_dir));
+    kvr_tb_pkg::case_name = case_dir;
+    $display("case %s seed %0d src_gap %0d sink_stall %0d zmax %0d app %0d weight %0d", case_dir,
+             seed, src_gap, sink_stall, TbCfg.ZMax, TbCfg.AppWidth, TbCfg.WeightWidth);
+
+    // Initial reset
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
+    repeat (InitialReset) @(posedge clk);
+    rst_ni <= 1'b1;
+
+    // Script
+    script_path = {case_dir, "/script.txt"};
+    script = (case_dir.len() == 0) ? 0 : $fopen(script_path, "r");
+    if (script == 0) begin
+      kvr_tb_pkg::check_fail($sformatf("cannot open %s", script_path));
+    end else begin
+      while ($fgets(
+          line, script
+      ) != 0) begin
+        tokens_t tokens;
+        tokens = split_line(line);
+        line_number++;
+        if (tokens.size() != 0) run_command(tokens, line_number);
+      end
+      $fclose(script);
+
+      // Implicit drain, then a quiet spell in which any further beat fails
+      while (u_source.pending() != 0 || u_sink.pending() != 0) @(posedge clk);
+      repeat (QuietCycles) @(posedge clk);
+    end
+
+    finish_test();
+  end
+
+endmodule
