@@ -1,0 +1,705 @@
+// -----------------------------------------------------------------------------
+// kvr_csr.sv : host registers, job queue and interrupt
+// -----------------------------------------------------------------------------
+
+module kvr_csr
+  import kvr_pkg::*;
+#(
+    parameter kvr_cfg_t Cfg             = KvrDefaultCfg,
+    parameter type      axil_req_t      = kvr_axil_req_t,
+    parameter type      axil_rsp_t      = kvr_axil_rsp_t,
+    parameter type      edge_host_req_t = logic,
+    parameter type      edge_host_rsp_t = logic,
+    parameter type      wt_host_req_t   = logic,
+    parameter type      wt_host_rsp_t   = logic,
+    parameter type      frame_t         = logic,
+    parameter type      retire_t        = logic
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // wstrb is ignored because every write is a full word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axil_req_t            axil_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output axil_rsp_t            axil_rsp_o,
+    output edge_host_req_t       edge_req_o,
+    input  edge_host_rsp_t       edge_rsp_i,
+    output wt_host_req_t         wt_req_o,
+    input  wt_host_rsp_t         wt_rsp_i,
+    output logic                 job_valid_o,
+    output frame_t               job_o,
+    input  logic                 job_ready_i,
+    input  retire_t              retire_i,
+    input  logic           [2:0] busy_i,
+    output logic                 irq_o
+);
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+
+  localparam int unsigned Depth       = Cfg.QueueDepth;
+  localparam int unsigned PtrWidth    = $clog2(Depth);
+  localparam int unsigned FillWidth   = $clog2(Depth + 1);
+  localparam int unsigned NumProfiles = Cfg.Profiles;
+  localparam int unsigned ColWidth    = col_w(Cfg);
+  localparam int unsigned ShiftWidth  = shift_w(Cfg);
+  localparam int unsigned PosWidth    = pos_w(Cfg);
+  localparam int unsigned EdgeWidth   = edge_w(Cfg);
+  localparam int unsigned IterWidth   = iter_w(Cfg);
+  localparam int unsigned EndWidth    = CountWidth + 1;
+  localparam int unsigned WordWidth   = AxiAddrWidth - 2;
+  localparam int unsigned WdataWidth  = 26;
+
+  localparam logic [FillWidth-1:0] FillFull = FillWidth'(Depth);
+
+  // Register word indices below 0x40
+  localparam logic [3:0] WordId           = 4'(RegId >> 2);
+  localparam logic [3:0] WordCap          = 4'(RegCap >> 2);
+  localparam logic [3:0] WordCtrl         = 4'(RegCtrl >> 2);
+  localparam logic [3:0] WordStatus       = 4'(RegStatus >> 2);
+  localparam logic [3:0] WordJobSubmit    = 4'(RegJobSubmit >> 2);
+  localparam logic [3:0] WordQueueStatus  = 4'(RegQueueStatus >> 2);
+  localparam logic [3:0] WordIrqStatus    = 4'(RegIrqStatus >> 2);
+  localparam logic [3:0] WordIrqEnable    = 4'(RegIrqEnable >> 2);
+  localparam logic [3:0] WordCntDone      = 4'(RegCntDone >> 2);
+  localparam logic [3:0] WordCntConv      = 4'(RegCntConv >> 2);
+  localparam logic [3:0] WordCntWrRefuse  = 4'(RegCntWrRefuse >> 2);
+  localparam logic [3:0] WordCntSubRefuse = 4'(RegCntSubRefuse >> 2);
+  localparam logic [3:0] WordCntLenErr    = 4'(RegCntLenErr >> 2);
+  localparam logic [3:0] WordCntProfErr   = 4'(RegCntProfErr >> 2);
+
+  localparam logic [2:0] FieldZ         = 3'(ProfZ >> 2);
+  localparam logic [2:0] FieldLayers    = 3'(ProfLayers >> 2);
+  localparam logic [2:0] FieldCols      = 3'(ProfCols >> 2);
+  localparam logic [2:0] FieldInfoCols  = 3'(ProfInfoCols >> 2);
+  localparam logic [2:0] FieldEdgeBase  = 3'(ProfEdgeBase >> 2);
+  localparam logic [2:0] FieldEdgeCount = 3'(ProfEdgeCount >> 2);
+  localparam logic [2:0] FieldValid     = 3'(ProfValid >> 2);
+
+  // Window bounds in words
+  localparam logic [WordWidth-1:0] ProfWordBase = RegProfBase[AxiAddrWidth-1:2];
+  localparam logic [WordWidth-1:0] ProfWordEnd  = ProfWordBase + WordWidth'(NumProfiles * 8);
+  localparam logic [WordWidth-1:0] EdgeWordBase = RegEdgeBase[AxiAddrWidth-1:2];
+  localparam logic [WordWidth-1:0] EdgeWordEnd  = EdgeWordBase + WordWidth'(Cfg.MaxEdges);
+  localparam logic [WordWidth-1:0] WtWordBase   = RegWeightBase[AxiAddrWidth-1:2];
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StDecode,
+    StExec,
+    StWait,
+    StResp
+  } state_e;
+
+  typedef enum logic [2:0] {
+    RegionReg,
+    RegionProf,
+    RegionEdge,
+    RegionWeight,
+    RegionNone
+  } region_e;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  state_e                            state_q;
+  state_e                            state_d;
+  logic                              aw_have_q;
+  logic                              aw_have_d;
+  logic                              w_have_q;
+  logic                              w_have_d;
+  logic                              ar_have_q;
+  logic                              ar_have_d;
+  logic                              awready_q;
+  logic                              wready_q;
+  logic                              arready_q;
+  logic           [AxiAddrWidth-1:0] awaddr_q;
+  logic           [AxiAddrWidth-1:0] araddr_q;
+  logic           [  WdataWidth-1:0] wdata_q;
+  logic                              is_write_q;
+
+  region_e                           region_q;
+  logic           [             3:0] word_q;
+  logic           [   ProfWidth-1:0] prof_sel_q;
+  logic           [             2:0] field_q;
+  logic           [   EdgeWidth-1:0] edge_sel_q;
+  logic           [   IterWidth-1:0] iter_sel_q;
+  logic                              locked_q;
+  logic                              valid_ok_q;
+  logic                              submit_ok_q;
+
+  logic                              bvalid_q;
+  logic                              rvalid_q;
+  logic           [             1:0] resp_q;
+  logic           [AxiDataWidth-1:0] rdata_q;
+
+  edge_host_req_t                    edge_req_q;
+  wt_host_req_t                      wt_req_q;
+
+  kvr_prof_t                         prof_q       [NumProfiles];
+  kvr_job_t                          job_q        [      Depth];
+  logic           [       Depth-1:0] occupied_q;
+  logic           [    PtrWidth-1:0] head_q;
+  logic           [    PtrWidth-1:0] tail_q;
+  logic           [    PtrWidth-1:0] offer_q;
+  logic           [   FillWidth-1:0] count_q;
+  logic           [   FillWidth-1:0] unsent_q;
+
+  logic           [AxiDataWidth-1:0] cnt_q        [          6];
+  logic           [     IrqBits-1:0] irq_status_q;
+  logic           [     IrqBits-1:0] irq_enable_q;
+  logic                              irq_q;
+
+  // ===========================================================================
+  // Address capture
+  // ===========================================================================
+
+  logic                              aw_fire;
+  logic                              w_fire;
+  logic                              ar_fire;
+  logic                              b_fire;
+  logic                              r_fire;
+
+  assign aw_fire = axil_req_i.awvalid && awready_q;
+  assign w_fire  = axil_req_i.wvalid && wready_q;
+  assign ar_fire = axil_req_i.arvalid && arready_q;
+  assign b_fire  = bvalid_q && axil_req_i.bready;
+  assign r_fire  = rvalid_q && axil_req_i.rready;
+
+  always_ff @(posedge clk_i) begin
+    if (aw_fire) begin
+      awaddr_q <= axil_req_i.awaddr;
+    end
+    if (w_fire) begin
+      wdata_q <= axil_req_i.wdata[WdataWidth-1:0];
+    end
+    if (ar_fire) begin
+      araddr_q <= axil_req_i.araddr;
+    end
+  end
+
+  // ===========================================================================
+  // In-use profiles and edge ranges
+  // ===========================================================================
+
+  logic [NumProfiles-1:0] in_use;
+  logic [NumProfiles-1:0] prof_has_edge;
+  logic [  EdgeWidth-1:0] decode_edge;
+
+  always_comb begin
+    in_use = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (occupied_q[i]) begin
+        in_use[job_q[i].profile] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumProfiles; p++) begin
+      logic [EndWidth-1:0] range_end;
+      range_end = EndWidth'(prof_q[p].edge_base) + EndWidth'(prof_q[p].edge_count);
+      prof_has_edge[p] = (decode_edge >= prof_q[p].edge_base)
+          && (EndWidth'(decode_edge) < range_end);
+    end
+  end
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+
+  // Byte lanes within a word are not decoded
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [AxiAddrWidth-1:0] decode_addr;
+  kvr_prof_t                    decode_prof;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [   WordWidth-1:0] decode_word;
+  region_e                      decode_region;
+  logic                         decode_valid_ok;
+  logic                         decode_submit_ok;
+  kvr_job_t                     submit_job;
+
+  assign decode_addr = is_write_q ? awaddr_q : araddr_q;
+  assign decode_word = decode_addr[AxiAddrWidth-1:2];
+  assign decode_edge = decode_addr[2+:EdgeWidth];
+  assign decode_prof = prof_q[decode_addr[5+:ProfWidth]];
+
+  always_comb begin
+    decode_region = RegionNone;
+    if (decode_word <= WordWidth'(WordCntProfErr)) begin
+      decode_region = RegionReg;
+    end else if (decode_word >= ProfWordBase && decode_word < ProfWordEnd) begin
+      if (decode_addr[4:2] <= FieldValid) begin
+        decode_region = RegionProf;
+      end
+    end else if (decode_word >= EdgeWordBase && decode_word < EdgeWordEnd) begin
+      decode_region = RegionEdge;
+    end else if (decode_word >= WtWordBase) begin
+      decode_region = RegionWeight;
+    end
+  end
+
+  // Set-valid checks of the addressed profile
+  always_comb begin
+    logic [EndWidth-1:0] range_end;
+    range_end = EndWidth'(decode_prof.edge_base) + EndWidth'(decode_prof.edge_count);
+    decode_valid_ok = (decode_prof.z[2:0] == 3'd0)
+        && (decode_prof.z >= ZFieldWidth'(16))
+        && (decode_prof.z <= ZFieldWidth'(Cfg.ZMax))
+        && (decode_prof.layers != '0)
+        && (decode_prof.layers <= LayersWidth'(Cfg.MaxLayers))
+        && (decode_prof.cols != '0)
+        && (decode_prof.cols <= ColsWidth'(Cfg.MaxCols))
+        && (decode_prof.info_cols != '0)
+        && (decode_prof.info_cols <= decode_prof.cols)
+        && (decode_prof.edge_count != '0)
+        && (range_end <= EndWidth'(Cfg.MaxEdges));
+  end
+
+  assign submit_job.tag = wdata_q[15:0];
+  assign submit_job.profile = wdata_q[18:16];
+  assign submit_job.et_en = wdata_q[19];
+  assign submit_job.cap = wdata_q[25:20];
+
+  assign decode_submit_ok = (count_q != FillFull)
+      && prof_q[submit_job.profile].valid
+      && (submit_job.cap != '0)
+      && (submit_job.cap <= CapWidth'(Cfg.MaxIter));
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StDecode) begin
+      region_q    <= decode_region;
+      word_q      <= decode_addr[5:2];
+      prof_sel_q  <= decode_addr[5+:ProfWidth];
+      field_q     <= decode_addr[4:2];
+      edge_sel_q  <= decode_edge;
+      iter_sel_q  <= decode_addr[2+EdgeWidth+:IterWidth];
+      valid_ok_q  <= decode_valid_ok;
+      submit_ok_q <= decode_submit_ok;
+      if (decode_region == RegionProf) begin
+        locked_q <= in_use[decode_addr[5+:ProfWidth]];
+      end else begin
+        locked_q <= |(prof_has_edge & in_use);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register read data
+  // ===========================================================================
+
+  logic      [AxiDataWidth-1:0] reg_rdata;
+  logic      [AxiDataWidth-1:0] prof_rdata;
+  logic      [AxiDataWidth-1:0] edge_rdata;
+  logic      [AxiDataWidth-1:0] wt_rdata;
+  kvr_prof_t                    exec_prof;
+
+  assign exec_prof = prof_q[prof_sel_q];
+
+  always_comb begin
+    reg_rdata = '0;
+    unique case (word_q)
+      WordId:           reg_rdata = KvrIdValue;
+      WordCap: begin
+        reg_rdata[15:0]  = 16'(Cfg.ZMax);
+        reg_rdata[19:16] = 4'(Cfg.AppWidth);
+        reg_rdata[23:20] = 4'(Cfg.WeightWidth);
+        reg_rdata[31:24] = 8'(Cfg.QueueDepth);
+      end
+      WordStatus:       reg_rdata[3:0] = {busy_i, count_q != '0};
+      WordQueueStatus: begin
+        reg_rdata[3:0] = 4'(count_q);
+        reg_rdata[8]   = count_q == FillFull;
+        reg_rdata[9]   = count_q == '0;
+      end
+      WordIrqStatus:    reg_rdata[IrqBits-1:0] = irq_status_q;
+      WordIrqEnable:    reg_rdata[IrqBits-1:0] = irq_enable_q;
+      WordCntDone:      reg_rdata = cnt_q[0];
+      WordCntConv:      reg_rdata = cnt_q[1];
+      WordCntWrRefuse:  reg_rdata = cnt_q[2];
+      WordCntSubRefuse: reg_rdata = cnt_q[3];
+      WordCntLenErr:    reg_rdata = cnt_q[4];
+      WordCntProfErr:   reg_rdata = cnt_q[5];
+      default:          reg_rdata = '0;
+    endcase
+  end
+
+  always_comb begin
+    prof_rdata = '0;
+    unique case (field_q)
+      FieldZ:         prof_rdata[ZFieldWidth-1:0] = exec_prof.z;
+      FieldLayers:    prof_rdata[LayersWidth-1:0] = exec_prof.layers;
+      FieldCols:      prof_rdata[ColsWidth-1:0] = exec_prof.cols;
+      FieldInfoCols:  prof_rdata[ColsWidth-1:0] = exec_prof.info_cols;
+      FieldEdgeBase:  prof_rdata[BaseWidth-1:0] = exec_prof.edge_base;
+      FieldEdgeCount: prof_rdata[CountWidth-1:0] = exec_prof.edge_count;
+      FieldValid:     prof_rdata[0] = exec_prof.valid;
+      default:        prof_rdata = '0;
+    endcase
+  end
+
+  always_comb begin
+    edge_rdata                    = '0;
+    edge_rdata[ColWidth-1:0]      = edge_rsp_i.entry.col;
+    edge_rdata[8+:ShiftWidth]     = edge_rsp_i.entry.shift;
+    edge_rdata[16+:PosWidth]      = edge_rsp_i.entry.worder;
+    edge_rdata[24]                = edge_rsp_i.entry.last;
+    wt_rdata                      = '0;
+    wt_rdata[Cfg.WeightWidth-1:0] = wt_rsp_i.wt.weight;
+    wt_rdata[8+:Cfg.OffsetWidth]  = wt_rsp_i.wt.offset;
+  end
+
+  // ===========================================================================
+  // Transaction sequencer
+  // ===========================================================================
+
+  logic exec_write;
+  logic exec_reg_write;
+  logic exec_prof_write;
+  logic exec_refused;
+  logic submit_accept;
+  logic submit_refuse;
+  logic write_refuse;
+  logic counters_clear;
+  logic [IrqBits-1:0] irq_clear;
+  logic ram_start;
+  logic ram_done;
+
+  assign exec_write = (state_q == StExec) && is_write_q;
+  assign exec_reg_write = exec_write && (region_q == RegionReg);
+  assign exec_prof_write = exec_write && (region_q == RegionProf) && !locked_q;
+
+  assign submit_accept = exec_reg_write && (word_q == WordJobSubmit) && submit_ok_q;
+  assign submit_refuse = exec_reg_write && (word_q == WordJobSubmit) && !submit_ok_q;
+  assign counters_clear = exec_reg_write && (word_q == WordCtrl) && wdata_q[0];
+  assign irq_clear = (exec_reg_write && (word_q == WordIrqStatus)) ? wdata_q[IrqBits-1:0] : '0;
+
+  // Refused writes: locked region, or a set-valid that fails its checks
+  always_comb begin
+    write_refuse = 1'b0;
+    if (exec_write && (region_q inside {RegionProf, RegionEdge, RegionWeight}) && locked_q) begin
+      write_refuse = 1'b1;
+    end
+    if (exec_prof_write && (field_q == FieldValid) && wdata_q[0] && !valid_ok_q) begin
+      write_refuse = 1'b1;
+    end
+  end
+
+  assign exec_refused = write_refuse || submit_refuse
+      || ((state_q == StExec) && (region_q == RegionNone));
+  assign ram_start = (state_q == StExec) && !exec_refused
+      && (region_q inside {RegionEdge, RegionWeight});
+  assign ram_done = (edge_req_q.valid && edge_rsp_i.valid) || (wt_req_q.valid && wt_rsp_i.valid);
+
+  always_comb begin
+    state_d   = state_q;
+    aw_have_d = aw_have_q || aw_fire;
+    w_have_d  = w_have_q || w_fire;
+    ar_have_d = ar_have_q || ar_fire;
+
+    unique case (state_q)
+      StIdle: begin
+        if ((aw_have_q && w_have_q) || (ar_have_q && !aw_have_q && !w_have_q)) begin
+          state_d = StDecode;
+        end
+      end
+      StDecode: state_d = StExec;
+      StExec:   state_d = ram_start ? StWait : StResp;
+      StWait:   state_d = ram_done ? StResp : StWait;
+      StResp: begin
+        if (b_fire) begin
+          aw_have_d = 1'b0;
+          w_have_d  = 1'b0;
+          state_d   = StIdle;
+        end
+        if (r_fire) begin
+          ar_have_d = 1'b0;
+          state_d   = StIdle;
+        end
+      end
+      default:  state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= StIdle;
+      aw_have_q  <= 1'b0;
+      w_have_q   <= 1'b0;
+      ar_have_q  <= 1'b0;
+      awready_q  <= 1'b0;
+      wready_q   <= 1'b0;
+      arready_q  <= 1'b0;
+      is_write_q <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      aw_have_q <= aw_have_d;
+      w_have_q  <= w_have_d;
+      ar_have_q <= ar_have_d;
+      awready_q <= (state_d == StIdle) && !aw_have_d;
+      wready_q  <= (state_d == StIdle) && !w_have_d;
+      arready_q <= (state_d == StIdle) && !ar_have_d && !aw_have_d && !w_have_d;
+      if (state_q == StIdle) begin
+        is_write_q <= aw_have_q && w_have_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bvalid_q <= 1'b0;
+      rvalid_q <= 1'b0;
+      resp_q   <= RespOkay;
+    end else begin
+      if (b_fire) begin
+        bvalid_q <= 1'b0;
+      end
+      if (r_fire) begin
+        rvalid_q <= 1'b0;
+      end
+      if (((state_q == StExec) && !ram_start) || ((state_q == StWait) && ram_done)) begin
+        bvalid_q <= is_write_q;
+        rvalid_q <= !is_write_q;
+        resp_q   <= (state_q == StExec && exec_refused) ? RespSlvErr : RespOkay;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StExec) begin
+      unique case (region_q)
+        RegionReg:  rdata_q <= reg_rdata;
+        RegionProf: rdata_q <= prof_rdata;
+        default:    rdata_q <= '0;
+      endcase
+    end else if (state_q == StWait) begin
+      if (edge_req_q.valid) begin
+        rdata_q <= edge_rdata;
+      end else begin
+        rdata_q <= wt_rdata;
+      end
+    end
+  end
+
+  always_comb begin
+    axil_rsp_o         = '0;
+    axil_rsp_o.awready = awready_q;
+    axil_rsp_o.wready  = wready_q;
+    axil_rsp_o.bvalid  = bvalid_q;
+    axil_rsp_o.bresp   = resp_q;
+    axil_rsp_o.arready = arready_q;
+    axil_rsp_o.rvalid  = rvalid_q;
+    axil_rsp_o.rresp   = resp_q;
+    axil_rsp_o.rdata   = rdata_q;
+  end
+
+  // ===========================================================================
+  // Edge table and weight memory requests
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_req_q <= '0;
+      wt_req_q   <= '0;
+    end else begin
+      if (edge_req_q.valid && edge_rsp_i.valid) begin
+        edge_req_q.valid <= 1'b0;
+      end
+      if (wt_req_q.valid && wt_rsp_i.valid) begin
+        wt_req_q.valid <= 1'b0;
+      end
+      if (ram_start && (region_q == RegionEdge)) begin
+        edge_req_q.valid        <= 1'b1;
+        edge_req_q.write        <= is_write_q;
+        edge_req_q.edge_index   <= edge_sel_q;
+        edge_req_q.entry.col    <= wdata_q[ColWidth-1:0];
+        edge_req_q.entry.shift  <= wdata_q[8+:ShiftWidth];
+        edge_req_q.entry.worder <= wdata_q[16+:PosWidth];
+        edge_req_q.entry.last   <= wdata_q[24];
+      end
+      if (ram_start && (region_q == RegionWeight)) begin
+        wt_req_q.valid      <= 1'b1;
+        wt_req_q.write      <= is_write_q;
+        wt_req_q.iter       <= iter_sel_q;
+        wt_req_q.edge_index <= edge_sel_q;
+        wt_req_q.wt.weight  <= wdata_q[Cfg.WeightWidth-1:0];
+        wt_req_q.wt.offset  <= wdata_q[8+:Cfg.OffsetWidth];
+      end
+    end
+  end
+
+  assign edge_req_o = edge_req_q;
+  assign wt_req_o   = wt_req_q;
+
+  // ===========================================================================
+  // Profile descriptors
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NumProfiles; p++) begin
+        prof_q[p] <= '0;
+      end
+    end else if (exec_prof_write) begin
+      unique case (field_q)
+        FieldZ:         prof_q[prof_sel_q].z <= wdata_q[ZFieldWidth-1:0];
+        FieldLayers:    prof_q[prof_sel_q].layers <= wdata_q[LayersWidth-1:0];
+        FieldCols:      prof_q[prof_sel_q].cols <= wdata_q[ColsWidth-1:0];
+        FieldInfoCols:  prof_q[prof_sel_q].info_cols <= wdata_q[ColsWidth-1:0];
+        FieldEdgeBase:  prof_q[prof_sel_q].edge_base <= wdata_q[BaseWidth-1:0];
+        FieldEdgeCount: prof_q[prof_sel_q].edge_count <= wdata_q[CountWidth-1:0];
+        default:        ;
+      endcase
+      if (field_q == FieldValid) begin
+        prof_q[prof_sel_q].valid <= wdata_q[0] && valid_ok_q;
+      end else begin
+        prof_q[prof_sel_q].valid <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Job queue
+  // ===========================================================================
+
+  logic job_take;
+  logic job_retire;
+
+  assign job_take   = job_valid_o && job_ready_i;
+  assign job_retire = retire_i.valid && (count_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (submit_accept) begin
+      job_q[tail_q] <= submit_job;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q <= '0;
+      head_q     <= '0;
+      tail_q     <= '0;
+      offer_q    <= '0;
+      count_q    <= '0;
+      unsent_q   <= '0;
+    end else begin
+      if (submit_accept) begin
+        occupied_q[tail_q] <= 1'b1;
+        tail_q             <= tail_q + 1'b1;
+      end
+      if (job_retire) begin
+        occupied_q[head_q] <= 1'b0;
+        head_q             <= head_q + 1'b1;
+      end
+      if (job_take) begin
+        offer_q <= offer_q + 1'b1;
+      end
+      count_q  <= count_q + FillWidth'(submit_accept) - FillWidth'(job_retire);
+      unsent_q <= unsent_q + FillWidth'(submit_accept) - FillWidth'(job_take);
+    end
+  end
+
+  assign job_valid_o = unsent_q != '0;
+
+  always_comb begin
+    job_o      = '0;
+    job_o.job  = job_q[offer_q];
+    job_o.prof = prof_q[job_q[offer_q].profile];
+  end
+
+  // ===========================================================================
+  // Counters and interrupt
+  // ===========================================================================
+
+  logic [5:0] cnt_inc;
+  logic [IrqBits-1:0] irq_set;
+  logic [IrqBits-1:0] irq_status_d;
+  logic [IrqBits-1:0] irq_enable_d;
+
+  assign cnt_inc[0] = job_retire;
+  assign cnt_inc[1] = job_retire && retire_i.result.converged;
+  assign cnt_inc[2] = write_refuse;
+  assign cnt_inc[3] = submit_refuse;
+  assign cnt_inc[4] = job_retire && retire_i.result.len_err;
+  assign cnt_inc[5] = job_retire && retire_i.result.prof_err;
+
+  assign irq_set[IrqJobDone] = cnt_inc[0];
+  assign irq_set[IrqSubmitRefuse] = cnt_inc[3];
+  assign irq_set[IrqWriteRefuse] = cnt_inc[2];
+  assign irq_set[IrqLengthErr] = cnt_inc[4];
+  assign irq_set[IrqProfileErr] = cnt_inc[5];
+
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign irq_enable_d = (exec_reg_write && (word_q == WordIrqEnable))
+      ? wdata_q[IrqBits-1:0] : irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < 6; i++) begin
+        cnt_q[i] <= '0;
+      end
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      for (int i = 0; i < 6; i++) begin
+        if (counters_clear) begin
+          cnt_q[i] <= '0;
+        end else if (cnt_inc[i]) begin
+          cnt_q[i] <= cnt_q[i] + 1'b1;
+        end
+      end
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); assert_b_hold :
+  assert property (bvalid_q && !axil_req_i.bready |=> bvalid_q && $stable(resp_q));
+  assert_r_hold :
+  assert property (rvalid_q && !axil_req_i.rready |=> rvalid_q && $stable(
+      resp_q
+  ) && $stable(
+      rdata_q
+  ));
+  assert_one_response :
+  assert property (!(bvalid_q && rvalid_q));
+  assert_edge_hold :
+  assert property (edge_req_q.valid && !edge_rsp_i.valid |=> edge_req_q.valid && $stable(
+      edge_req_q
+  ));
+  assert_wt_hold :
+  assert property (wt_req_q.valid && !wt_rsp_i.valid |=> wt_req_q.valid && $stable(wt_req_q));
+  assert_edge_rsp_expected :
+  assert property (edge_rsp_i.valid |-> edge_req_q.valid);
+  assert_wt_rsp_expected :
+  assert property (wt_rsp_i.valid |-> wt_req_q.valid);
+  assert_one_ram_request :
+  assert property (!(edge_req_q.valid && wt_req_q.valid));
+  assert_retire_nonempty :
+  assert property (retire_i.valid |-> count_q != '0);
+  assert_queue_bounds :
+  assert property (count_q <= FillFull && unsent_q <= count_q);
+  assert_occupancy :
+  assert property ($countones(occupied_q) == 32'(count_q));
+  assert_job_hold :
+  assert property (job_valid_o && !job_ready_i |=> job_valid_o && $stable(job_o));
+`endif
+
+endmodule
