@@ -1,0 +1,432 @@
+// -----------------------------------------------------------------------------
+// kvr_sched_fv_core.sv : scoreboard proof harness with environment models
+// -----------------------------------------------------------------------------
+
+`include "kvr_typedef.svh"
+
+module kvr_sched_fv_core (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Free environment choices
+    input logic       ent_valid_i,
+    input logic [1:0] ent_col_i,
+    input logic [3:0] ent_shift_i,
+    input logic [1:0] ent_worder_i,
+    input logic       ent_last_i,
+    input logic       ent_iter_last_i,
+    input logic       wt_rdy_i,
+    input logic       chk_ok_i,
+    input logic       flip_any_i,
+    input logic       et_en_i,
+    input logic [4:0] final_iter_i,
+
+    output logic env_ok_o,
+    output logic hazard_o,
+    output logic orphan_o,
+    output logic [2:0] cover_o
+);
+
+  localparam kvr_pkg::kvr_cfg_t Cfg = '{
+      ZMax: 16,
+      AppWidth: 8,
+      WeightWidth: 6,
+      LlrWidth: 6,
+      MagWidth: 5,
+      OffsetWidth: 3,
+      MaxLayers: 2,
+      MaxCols: 4,
+      MaxDegree: 4,
+      MaxEdges: 16,
+      MaxIter: 32,
+      Profiles: 8,
+      QueueDepth: 8
+  };
+
+  `KVR_TYPEDEF_ALL(Cfg)
+
+  localparam int unsigned Cols = Cfg.MaxCols;
+  localparam int unsigned Degree = Cfg.MaxDegree;
+  localparam int unsigned UidWidth = 4;
+
+  // Report latencies of the modelled check-node unit
+  localparam int unsigned ChkDelay = 6 + 2;
+  localparam int unsigned FlipDelay = 2;
+
+  // ===========================================================================
+  // Frame control
+  // ===========================================================================
+
+  logic started_q;
+  logic ended_q;
+  logic dec_start;
+  logic dec_run;
+  logic dec_end;
+  logic verdict_valid;
+  logic [4:0] verdict_iter;
+  logic verdict_ok;
+  logic [5:0] verdicts;
+  logic chk_empty;
+
+  assign dec_start = !started_q;
+  assign dec_run = started_q && !ended_q;
+  assign dec_end   = dec_run && verdict_valid
+      && (verdict_iter == final_iter_i || (et_en_i && verdict_ok));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      ended_q   <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+      if (dec_end) begin
+        ended_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Edge stream as the prefetch queue presents it
+  // ===========================================================================
+
+  logic [1:0] pos_q;
+  logic       layer_q;
+  logic [4:0] iter_q;
+  logic [3:0] used_q;
+  logic       hold_q;
+  logic [1:0] hold_col_q;
+  logic [3:0] hold_shift_q;
+  logic [1:0] hold_worder_q;
+  logic       hold_last_q;
+  logic       hold_iter_last_q;
+  logic       pop;
+  logic       ent_first;
+
+  assign ent_first = pos_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q   <= '0;
+      layer_q <= 1'b0;
+      iter_q  <= '0;
+      used_q  <= '0;
+      hold_q  <= 1'b0;
+    end else begin
+      hold_q <= ent_valid_i && !pop;
+      if (pop) begin
+        pos_q  <= ent_last_i ? '0 : pos_q + 2'd1;
+        used_q <= ent_last_i ? '0 : (ent_first ? 4'd0 : used_q) | (4'd1 << ent_col_i);
+        if (ent_iter_last_i) begin
+          iter_q  <= iter_q + 5'd1;
+          layer_q <= 1'b0;
+        end else if (ent_last_i) begin
+          layer_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hold_col_q       <= ent_col_i;
+    hold_shift_q     <= ent_shift_i;
+    hold_worder_q    <= ent_worder_i;
+    hold_last_q      <= ent_last_i;
+    hold_iter_last_q <= ent_iter_last_i;
+  end
+
+  // Legal streams: a head entry stays until taken, no column repeats inside a
+  // layer, a layer ends at the largest degree, nothing after the final
+  // iteration or after the end of the decode, and fixed job options
+  logic       stream_ok;
+  logic [4:0] final_iter_q;
+  logic       et_en_q;
+
+  always_ff @(posedge clk_i) begin
+    final_iter_q <= final_iter_i;
+    et_en_q      <= et_en_i;
+  end
+
+  assign stream_ok = (!hold_q || (ent_valid_i && ent_col_i == hold_col_q
+                                  && ent_shift_i == hold_shift_q && ent_worder_i == hold_worder_q
+                                  && ent_last_i == hold_last_q && ent_iter_last_i == hold_iter_last_q))
+      && (!ent_valid_i || ent_first || !used_q[ent_col_i])
+      && (!ent_valid_i || pos_q != 2'(Degree - 1) || ent_last_i)
+      && (!ent_iter_last_i || ent_last_i)
+      && (!ent_valid_i || (iter_q <= final_iter_i && dec_run))
+      && (!started_q || (final_iter_i == final_iter_q && et_en_i == et_en_q));
+
+  // ===========================================================================
+  // Units under proof
+  // ===========================================================================
+
+  kvr_rd_edge_t       rd_edge;
+  kvr_wr_step_t       wr_step;
+  kvr_wb_t            wb;
+  kvr_cnu_rpt_t       rpt;
+  logic               issue;
+  logic         [1:0] issue_slot;
+  logic               perm_ok;
+  logic               issue_err;
+  logic               issue_idle;
+  logic               layer_start;
+  logic         [1:0] layer_start_slot;
+  logic         [1:0] layer_start_way;
+  logic               layer_start_iter_last;
+  logic               wback_idle;
+
+  assign pop = issue;
+
+  kvr_sched_issue #(
+      .Cfg      (Cfg),
+      .rd_edge_t(kvr_rd_edge_t),
+      .wb_t     (kvr_wb_t)
+  ) u_issue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (dec_start),
+      .run_i       (dec_run),
+      .discard_i   (dec_end),
+      .z_i         (5'd16),
+      .et_en_i     (et_en_i),
+      .verdicts_i  (verdicts),
+      .ent_valid_i (ent_valid_i),
+      .ent_col_i   (ent_col_i),
+      .ent_shift_i (ent_shift_i),
+      .ent_worder_i(ent_worder_i),
+      .ent_pos_i   (pos_q),
+      .ent_first_i (ent_first),
+      .ent_last_i  (ent_last_i),
+      .ent_layer_i (layer_q),
+      .ent_iter_i  (iter_q),
+      .ent_pop_o   (),
+      .wt_rdy_i    (wt_rdy_i),
+      .wb_i        (wb),
+      .fin_req_i   (1'b0),
+      .fin_col_i   ('0),
+      .fin_last_i  (1'b0),
+      .clear_i     (1'b0),
+      .clear_col_i ('0),
+      .rd_edge_o   (rd_edge),
+      .issue_o     (issue),
+      .issue_slot_o(issue_slot),
+      .perm_ok_o   (perm_ok),
+      .prof_err_o  (issue_err),
+      .idle_o      (issue_idle)
+  );
+
+  kvr_sched_wback #(
+      .Cfg      (Cfg),
+      .wr_step_t(kvr_wr_step_t)
+  ) u_wback (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .flush_i                (dec_start || dec_end),
+      .z_i                    (5'd16),
+      .et_en_i                (et_en_i),
+      .verdicts_i             (verdicts),
+      .issue_i                (issue),
+      .issue_slot_i           (issue_slot),
+      .issue_pos_i            (pos_q),
+      .issue_worder_i         (ent_worder_i),
+      .issue_first_i          (ent_first),
+      .issue_last_i           (ent_last_i),
+      .issue_layer_i          (layer_q),
+      .issue_iter_i           (iter_q),
+      .issue_iter_last_i      (ent_iter_last_i),
+      .issue_perm_ok_i        (perm_ok),
+      .wr_step_o              (wr_step),
+      .layer_start_o          (layer_start),
+      .layer_start_slot_o     (layer_start_slot),
+      .layer_start_way_o      (layer_start_way),
+      .layer_start_iter_last_o(layer_start_iter_last),
+      .idle_o                 (wback_idle)
+  );
+
+  kvr_sched_verdict #(
+      .Cfg      (Cfg),
+      .cnu_rpt_t(kvr_cnu_rpt_t)
+  ) u_verdict (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (dec_start),
+      .run_i           (dec_run),
+      .chk_push_i      (issue && ent_last_i),
+      .chk_slot_i      (issue_slot),
+      .chk_way_i       (iter_q[1:0]),
+      .chk_iter_last_i (ent_iter_last_i),
+      .flip_push_i     (layer_start),
+      .flip_slot_i     (layer_start_slot),
+      .flip_way_i      (layer_start_way),
+      .flip_iter_last_i(layer_start_iter_last),
+      .rpt_i           (rpt),
+      .verdict_valid_o (verdict_valid),
+      .verdict_iter_o  (verdict_iter),
+      .verdict_ok_o    (verdict_ok),
+      .verdicts_o      (verdicts),
+      .chk_empty_o     (chk_empty)
+  );
+
+  // ===========================================================================
+  // Check-node unit model
+  // ===========================================================================
+
+  // Column of every buffered read, written in R0 and read in W0
+  logic [1:0] buffer_col_q[3][Degree];
+
+  always_ff @(posedge clk_i) begin
+    if (rd_edge.valid && !rd_edge.fin) begin
+      buffer_col_q[rd_edge.slot][rd_edge.pos] <= rd_edge.col;
+    end
+  end
+
+  // Write pipeline W0 to W3
+  logic [2:0] w_valid_q;
+  logic [1:0] w_slot_q  [3];
+  logic       w_last_q  [3];
+  logic [1:0] w_col_q   [3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= '0;
+    end else begin
+      w_valid_q <= {w_valid_q[1:0], wr_step.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    w_slot_q[0] <= wr_step.slot;
+    w_last_q[0] <= wr_step.last;
+    w_col_q[0]  <= buffer_col_q[wr_step.slot][wr_step.pos];
+    for (int stage = 1; stage < 3; stage++) begin
+      w_slot_q[stage] <= w_slot_q[stage-1];
+      w_last_q[stage] <= w_last_q[stage-1];
+      w_col_q[stage]  <= w_col_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    wb       = '0;
+    wb.valid = w_valid_q[2];
+    wb.slot  = w_slot_q[2];
+    wb.last  = w_last_q[2];
+    wb.col   = w_col_q[2];
+  end
+
+  // Layer check after finalize, flip report after W3
+  logic [ ChkDelay-1:0] chk_valid_q;
+  logic [          1:0] chk_slot_q   [ ChkDelay];
+  logic [FlipDelay-1:0] flip_valid_q;
+  logic [          1:0] flip_slot_q  [FlipDelay];
+  logic                 flip_last_q  [FlipDelay];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q  <= '0;
+      flip_valid_q <= '0;
+    end else begin
+      chk_valid_q  <= {chk_valid_q[ChkDelay-2:0], rd_edge.valid && !rd_edge.fin && rd_edge.last};
+      flip_valid_q <= {flip_valid_q[FlipDelay-2:0], wb.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    chk_slot_q[0]  <= rd_edge.slot;
+    flip_slot_q[0] <= wb.slot;
+    flip_last_q[0] <= wb.last;
+    for (int stage = 1; stage < ChkDelay; stage++) begin
+      chk_slot_q[stage] <= chk_slot_q[stage-1];
+    end
+    for (int stage = 1; stage < FlipDelay; stage++) begin
+      flip_slot_q[stage] <= flip_slot_q[stage-1];
+      flip_last_q[stage] <= flip_last_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    rpt            = '0;
+    rpt.chk_valid  = chk_valid_q[ChkDelay-1];
+    rpt.chk_slot   = chk_slot_q[ChkDelay-1];
+    rpt.chk_ok     = chk_ok_i;
+    rpt.flip_valid = flip_valid_q[FlipDelay-1];
+    rpt.flip_slot  = flip_slot_q[FlipDelay-1];
+    rpt.flip_last  = flip_last_q[FlipDelay-1];
+    rpt.flip_any   = flip_any_i;
+  end
+
+  // ===========================================================================
+  // Independent monitor of reads and write-backs
+  // ===========================================================================
+
+  // Every layer gets its own number at its first read. A column holds the
+  // count of its reads not yet written back and the layer that made them.
+  logic [UidWidth-1:0] next_uid_q;
+  logic [UidWidth-1:0] slot_uid_q  [   3];
+  logic [         2:0] open_q      [Cols];
+  logic [UidWidth-1:0] owner_q     [Cols];
+  logic [UidWidth-1:0] read_uid;
+  logic                decode_read;
+
+  assign decode_read = rd_edge.valid && !rd_edge.fin;
+  assign read_uid    = rd_edge.first ? next_uid_q : slot_uid_q[rd_edge.slot];
+  assign hazard_o    = decode_read && open_q[rd_edge.col] != '0 && owner_q[rd_edge.col] != read_uid;
+  assign orphan_o    = wb.valid && open_q[wb.col] == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_uid_q <= '0;
+      for (int col = 0; col < Cols; col++) begin
+        open_q[col] <= '0;
+      end
+    end else begin
+      if (decode_read && rd_edge.first) begin
+        next_uid_q               <= next_uid_q + 1'b1;
+        slot_uid_q[rd_edge.slot] <= next_uid_q;
+      end
+      for (int col = 0; col < Cols; col++) begin
+        if (dec_end) begin
+          open_q[col] <= '0;
+        end else begin
+          open_q[col] <= open_q[col] + 3'(decode_read && rd_edge.col == 2'(col))
+              - 3'(wb.valid && wb.col == 2'(col));
+        end
+      end
+      if (decode_read) begin
+        owner_q[rd_edge.col] <= read_uid;
+      end
+    end
+  end
+
+  assign env_ok_o = stream_ok;
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  logic [2:0] slot_used_q;
+  logic       wb_prev_valid_q;
+  logic [1:0] wb_prev_col_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_used_q     <= '0;
+      wb_prev_valid_q <= 1'b0;
+    end else begin
+      if (decode_read && rd_edge.first) begin
+        slot_used_q[rd_edge.slot] <= 1'b1;
+      end
+      wb_prev_valid_q <= wb.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_prev_col_q <= wb.col;
+  end
+
+  // Slot reuse, discard with open reads, read right behind its write-back
+  assign cover_o[0] = decode_read && rd_edge.first && slot_used_q[rd_edge.slot];
+  assign cover_o[1] = dec_end && (open_q[0] != '0 || open_q[1] != '0 || open_q[2] != '0
+                                  || open_q[3] != '0);
+  assign cover_o[2] = decode_read && !rd_edge.first && wb_prev_valid_q
+      && wb_prev_col_q == rd_edge.col;
+
+endmodule
