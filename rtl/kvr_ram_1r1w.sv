@@ -12,6 +12,11 @@
 module kvr_ram_1r1w #(
     parameter int unsigned Depth = 32,
     parameter int unsigned Width = 8,
+    // A small array whose read multiplexer outweighs a macro can ask for one.
+    // The behavioral model ignores it.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit ForceMacro = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -29,7 +34,7 @@ module kvr_ram_1r1w #(
   // Implementation
   // ===========================================================================
 
-  if (Depth * Width > kvr_ram_pkg::MaxFlopBits) begin : g_macros
+  if (ForceMacro || Depth * Width > kvr_ram_pkg::MaxFlopBits) begin : g_macros
     kvr_ram_tiled #(
         .Depth  (Depth),
         .Width  (Width),

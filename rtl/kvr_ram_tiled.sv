@@ -37,7 +37,7 @@ module kvr_ram_tiled #(
   logic [TileAddrWidth-1:0] waddr_tile;
   logic [     RowWidth-1:0] raddr_row;
   logic [     RowWidth-1:0] waddr_row;
-  logic [     RowWidth-1:0] read_row_q;
+  logic [         Rows-1:0] read_hit_q;
   logic [     PadWidth-1:0] wdata_pad;
   logic [     PadWidth-1:0] rdata_row  [Rows];
 
@@ -83,11 +83,20 @@ module kvr_ram_tiled #(
   // Read select
   // ===========================================================================
 
-  // Free-running select register, since read data is defined only after a read
+  // Free-running select register, since read data is defined only after a
+  // read. A one-hot select with and-or terms maps to fewer than half the cells
+  // of an indexed multiplexer.
   always_ff @(posedge clk_i) begin
-    read_row_q <= raddr_row;
+    for (int row = 0; row < Rows; row++) begin
+      read_hit_q[row] <= raddr_row == RowWidth'(row);
+    end
   end
 
-  assign rdata_o = rdata_row[read_row_q][Width-1:0];
+  always_comb begin
+    rdata_o = '0;
+    for (int row = 0; row < Rows; row++) begin
+      rdata_o |= rdata_row[row][Width-1:0] & {Width{read_hit_q[row]}};
+    end
+  end
 
 endmodule

@@ -31,14 +31,24 @@ module kvr_rot #(
     return result;
   endfunction
 
+  // Level of a shifter as and-or terms of both select polarities
+  function automatic app_col_t pick(app_col_t moved, app_col_t kept, logic move, logic keep);
+    return (moved & {$bits(app_col_t) {move}}) | (kept & {$bits(app_col_t) {keep}});
+  endfunction
+
   // ===========================================================================
   // Input register
   // ===========================================================================
 
-  rot_req_t req_q;
+  // Every shifter select is registered in both polarities. With a single
+  // polarity, synthesis folds the levels into complex gates at about twice the
+  // cell count, so the inverted copies must not be merged back.
+  rot_req_t                 req_q;
+  logic     [FineWidth-1:0] fine_keep_q;
 
   always_ff @(posedge clk_i) begin
-    req_q <= req_i;
+    req_q       <= req_i;
+    fine_keep_q <= ~req_i.delta[FineWidth-1:0];
   end
 
   // ===========================================================================
@@ -51,24 +61,35 @@ module kvr_rot #(
   // A when i + delta < z.
   app_col_t                   fine;
   app_col_t                   fine_q;
+  logic     [CoarseWidth-1:0] coarse_a;
+  logic     [CoarseWidth-1:0] coarse_b;
+  logic     [     ZWidth-1:0] split;
   logic     [CoarseWidth-1:0] coarse_a_q;
   logic     [CoarseWidth-1:0] coarse_b_q;
-  logic     [     ZWidth-1:0] split_q;
+  logic     [CoarseWidth-1:0] keep_a_q;
+  logic     [CoarseWidth-1:0] keep_b_q;
+  logic     [      Lanes-1:0] take_a_q;
 
   always_comb begin
     fine = req_q.data;
     for (int unsigned level = 0; level < FineWidth; level++) begin
-      if (req_q.delta[level]) begin
-        fine = rotate_down(fine, 1 << level);
-      end
+      fine = pick(rotate_down(fine, 1 << level), fine, req_q.delta[level], fine_keep_q[level]);
     end
   end
 
+  assign coarse_a = req_q.delta[ShiftWidth-1:FineWidth];
+  assign coarse_b = req_q.delta[ShiftWidth-1:FineWidth] - req_q.z[ShiftWidth-1:FineWidth];
+  assign split    = req_q.z - ZWidth'(req_q.delta);
+
   always_ff @(posedge clk_i) begin
     fine_q     <= fine;
-    coarse_a_q <= req_q.delta[ShiftWidth-1:FineWidth];
-    coarse_b_q <= req_q.delta[ShiftWidth-1:FineWidth] - req_q.z[ShiftWidth-1:FineWidth];
-    split_q    <= req_q.z - ZWidth'(req_q.delta);
+    coarse_a_q <= coarse_a;
+    coarse_b_q <= coarse_b;
+    keep_a_q   <= ~coarse_a;
+    keep_b_q   <= ~coarse_b;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      take_a_q[lane] <= ZWidth'(lane) < split;
+    end
   end
 
   // ===========================================================================
@@ -84,18 +105,14 @@ module kvr_rot #(
     shift_a = fine_q;
     shift_b = fine_q;
     for (int unsigned level = 0; level < CoarseWidth; level++) begin
-      if (coarse_a_q[level]) begin
-        shift_a = rotate_down(shift_a, 8 << level);
-      end
-      if (coarse_b_q[level]) begin
-        shift_b = rotate_down(shift_b, 8 << level);
-      end
+      shift_a = pick(rotate_down(shift_a, 8 << level), shift_a, coarse_a_q[level], keep_a_q[level]);
+      shift_b = pick(rotate_down(shift_b, 8 << level), shift_b, coarse_b_q[level], keep_b_q[level]);
     end
   end
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      merged[lane] = (ZWidth'(lane) < split_q) ? shift_a[lane] : shift_b[lane];
+      merged[lane] = take_a_q[lane] ? shift_a[lane] : shift_b[lane];
     end
   end
 

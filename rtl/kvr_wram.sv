@@ -347,9 +347,12 @@ module kvr_wram #(
 
   assign rd_wt_o = rd_wt_q;
 
+  // The banks take one register-file macro, which is smaller than 864 flops
+  // with their clock gates and a 96-way read multiplexer
   kvr_ram_1r1w #(
-      .Depth(BankDepth),
-      .Width(WtWidth)
+      .Depth     (BankDepth),
+      .Width     (WtWidth),
+      .ForceMacro(1'b1)
   ) u_bank (
       .clk_i  (clk_i),
       .re_i   (wr_step_i.valid),
