@@ -270,10 +270,10 @@ module kvr_top
     end
   end
 
-  // Write-back or copy, never both
+  // Write-back or copy, never both, so an and-or select is exact
   assign app_we    = wb.valid | copy_wr.valid;
   assign app_waddr = wb.valid ? wb.col : copy_wr.col;
-  assign app_wdata = wb.valid ? wb.data : app_copy_data;
+  assign app_wdata = (wb.data & {AppBits{wb.valid}}) | (app_copy_data & {AppBits{copy_wr.valid}});
 
   kvr_ram_1r1w #(
       .Depth(Cfg.MaxCols),
