@@ -4,13 +4,24 @@
 """Top-level test cases for the SystemVerilog testbench.
 
 A case is a folder holding script.txt. Every line is one command with fields
-separated by spaces, numbers in hex without 0x, and # starting a comment.
-Commands run in order. The in and out commands only queue, so the stream
-source and sink run in the background while later commands run.
+separated by spaces and # starting a comment. Addresses, data, masks and
+responses are hex without 0x, and cycle and beat counts (wait, reset, cut,
+sinkhold, sinkstop) are decimal. Where a field admits alternatives they are
+joined by | and any of them passes (0|2). Read data joined by / is tied to
+the last write with alternatives instead: its first value must be read when
+that write returned the first response listed, and so on. Commands run in
+order. The in and out commands only queue, so the stream source and sink run
+in the background while later commands run.
 
-    wr ADDR DATA RESP           AXI4-Lite write, check BRESP (0 OKAY, 2 SLVERR)
+    wr ADDR DATA RESP [STRB]    AXI4-Lite write with WSTRB (default f), check
+                                BRESP (0 OKAY, 2 SLVERR, alternatives allowed)
     rd ADDR DATA MASK RESP      AXI4-Lite read, check (RDATA & MASK) == DATA
-                                and RRESP
+                                (alternatives, any or tied) and RRESP
+    wrrd WADDR WDATA WRESP RADDR RDATA RMASK RRESP
+                                a write and a read presented in the same
+                                cycle, checked as wr and rd
+    poll ADDR DATA MASK         read until (RDATA & MASK) == DATA, fail after
+                                2000 reads
     in LAST DATA                queue one source beat (DATA 16 digits)
     out LAST KEEP DATA [MASK]   queue one expected sink beat, compare tkeep,
                                 tlast and (tdata & MASK) == DATA under tkeep
@@ -18,12 +29,30 @@ source and sink run in the background while later commands run.
     drain                       wait until the source queue is empty and
                                 every expected beat has arrived
     irq V                       check irq_o == V
-    reset N                     hold rst_ni low for N cycles, flush the
-                                source and sink queues, end any sinkhold
+    irqwatch                    start watching irq_o
+    irqseen V                   check that irq_o was high in some cycle since
+                                irqwatch (1) or in none (0)
+    reset N                     assert rst_ni at a falling clock edge, check
+                                that every ready, valid and irq_o is 0 one
+                                time unit later, hold it for N rising edges
+                                and release it after the last, flush the
+                                source and sink queues, end any sinkhold or
+                                sinkstop
+    cut PHASE ADDR DATA N       leave a transaction half done, then reset as
+                                reset N: aw or w sends only the address or
+                                the data of a write, b and r wait for BVALID
+                                or RVALID of a write or read with its ready
+                                held low
     mark NAME                   print the current cycle with NAME
     sinkhold N                  hold the sink's tready low for the next N
-                                cycles, on top of +sink_stall, and continue
-                                with the next command at once
+                                cycles, on top of +sink_stall, end any
+                                sinkstop and continue with the next command
+                                at once
+    sinkstop N                  let the sink accept N more beats (N > 0),
+                                then hold tready low until sinkhold or reset
+
+Beats queued and accesses started right after reset or cut are presented
+from the release, so AW and W, or AR alone, must be accepted at edge 2.
 
 MASK on out is optional and defaults to all ones. The data beats of a job
 whose profile is malformed carry MASK 0, and its status beat a MASK that
@@ -32,11 +61,15 @@ JOBS_CONVERGED is then read with MASK 0 until the counters are cleared.
 
 sinkhold keeps a job from retiring while its profile is written
 (test_reload_refused) and keeps output from leaving before a reset
-(test_reset).
+(test_reset). sinkstop parks a result part way, so a reset lands inside an
+output frame or a retirement can be released a chosen number of cycles
+before a register write (test_races).
 
 Every script ends with a drain followed by reads of the counters, the
 interrupt status and the queue status. Jobs are submitted in groups of at
 most eight with a drain between groups, so no submission depends on timing.
+The race cases are the exception. They read alternatives where the order is
+free and clear the counters and the interrupt status before they go on.
 
 For accuracy.py report, the testbench can write every received output beat to
 the file named by +dump=FILE, one "LAST KEEP DATA" line per beat in the
@@ -320,19 +353,39 @@ class Case:
     # Host accesses
     # -------------------------------------------------------------------------
 
-    def wr(self, addr, data, resp=None):
-        expected = self.model_write(addr, data)
+    def wr(self, addr, data, resp=None, strb=None):
+        expected = self.model_write(addr & ~3, data)
         if resp is not None and resp != expected:
             raise ValueError(f'write {addr:05x}: case expects {resp}, '
                              f'model gives {expected}')
-        self.emit(f'wr {addr:05x} {data & 0xFFFFFFFF:08x} {expected:x}')
+        line = f'wr {addr:05x} {data & 0xFFFFFFFF:08x} {expected:x}'
+        self.emit(line if strb is None else f'{line} {strb:x}')
         return expected
 
-    def rd(self, addr, mask=0xFFFFFFFF, data=None, resp=None):
-        model_data, model_resp = self.model_read(addr)
+    def rd(self, addr, mask=0xFFFFFFFF, data=None, resp=None, tied=False):
+        model_data, model_resp = self.model_read(addr & ~3)
         data = model_data if data is None else data
         resp = model_resp if resp is None else resp
-        self.emit(f'rd {addr:05x} {data & mask:08x} {mask:08x} {resp:x}')
+        if isinstance(data, (list, tuple)):
+            joint = '/' if tied else '|'
+            text = joint.join(f'{value & mask:08x}' for value in data)
+        else:
+            text = f'{data & mask:08x}'
+        self.emit(f'rd {addr:05x} {text} {mask:08x} {resp:x}')
+
+    def wrrd(self, waddr, wdata, raddr, mask=0xFFFFFFFF):
+        """A write and a read in the same cycle, the write served first."""
+        wresp = self.model_write(waddr & ~3, wdata)
+        rdata, rresp = self.model_read(raddr & ~3)
+        self.emit(f'wrrd {waddr:05x} {wdata & 0xFFFFFFFF:08x} {wresp:x} '
+                  f'{raddr:05x} {rdata & mask:08x} {mask:08x} {rresp:x}')
+        return wresp
+
+    def poll(self, addr, data, mask):
+        self.emit(f'poll {addr:05x} {data:08x} {mask:08x}')
+
+    def sinkstop(self, beats):
+        self.emit(f'sinkstop {beats}')
 
     def clear_irq(self, bits=0x1F):
         self.wr(REG_IRQ_STATUS, bits)
@@ -493,8 +546,12 @@ class Case:
             self.count['len'] += 1
             self.irq_status |= 1 << IRQ_LEN
 
-    def reset(self, cycles):
-        self.emit(f'reset {cycles}')
+    def reset(self, cycles, cut=None):
+        if cut is None:
+            self.emit(f'reset {cycles}')
+        else:
+            phase, addr, data = cut
+            self.emit(f'cut {phase} {addr:05x} {data:08x} {cycles}')
 
         # Forget the edge and weight memories as well, because a reset during
         # a RAM write can damage a word and every job must reload them.

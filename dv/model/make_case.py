@@ -12,14 +12,17 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from kvr_model import Config, Edge, decode, MAX_ITER  # noqa: E402
+from kvr_model import (Config, Edge, decode, data_beats, status_word,  # noqa: E402
+                       MAX_ITER)
 import kvr_codegen as cg  # noqa: E402
-from kvr_case import (Case, beats_of, OKAY, SLVERR, prof_addr, edge_addr,  # noqa: E402
-                      weight_addr, PROF_Z, PROF_LAYERS, PROF_COLS,
+from kvr_case import (Case, beats_of, job_word, OKAY, SLVERR, prof_addr,  # noqa: E402
+                      edge_addr, weight_addr, PROF_Z, PROF_LAYERS, PROF_COLS,
                       PROF_INFO, PROF_BASE, PROF_COUNT, PROF_VALID,
                       REG_ID, REG_CAP, REG_CTRL, REG_STATUS, REG_JOB_SUBMIT,
                       REG_QUEUE, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-                      COUNTER_REGS, REG_CNT_WR_REF)
+                      COUNTER_REGS, REG_CNT_DONE, REG_CNT_CONV,
+                      REG_CNT_WR_REF, REG_CNT_SUB_REF, REG_CNT_LEN,
+                      REG_CNT_PROF)
 
 TESTS = {}
 
@@ -110,6 +113,25 @@ def first_iteration_frames(case, rng, code, p, count):
 def queue_input(case, beats):
     for last, data in beats:
         case.emit(f'in {int(last)} {data:016x}')
+
+
+def expect_data(case, job, count=None):
+    """Expected data beats of a job, all or the first count."""
+    beats = data_beats(job.result['bits'])
+    for last, keep, data in beats[:count]:
+        case.emit(f'out {last} {keep:02x} {data:016x}')
+    return len(beats)
+
+
+def expect_status(case, job):
+    r = job.result
+    word = status_word(job.tag, r['iterations'], r['converged'],
+                       r['length_error'], r['profile_error'], r['changed'])
+    case.emit(f'out 1 ff {word:016x}')
+
+
+def output_beats(job):
+    return len(data_beats(job.result['bits'])) + 1
 
 
 # =============================================================================
@@ -410,19 +432,35 @@ def test_zero_weights(args, rng):
 
 @test
 def test_caps(args, rng):
-    case = new_case(args, 'test_caps: iteration caps 1 and 32')
+    case = new_case(args, 'test_caps: iteration caps 1 and 32, early '
+                    'termination on and off')
     z = lifting(args, args.zmax)
     code = cg.random_code(rng, 3, 10, z)
     loader = Loader(case)
     loader.load(0, code, cg.trained_weights(rng, case.cfg), MAX_ITER)
     case.submit(0, 0, False, resp=SLVERR)
     case.submit(0, 33, True, resp=SLVERR)
-    good = frames_for(rng, code, 2, 4.0)
-    bad = frames_for(rng, code, 2, -1.0)
-    specs = [(0, 1, False, good[0]), (0, 1, True, bad[0]),
-             (0, 32, False, good[1]), (0, 32, True, bad[1])]
+    case.submit(0, 63, True, resp=SLVERR)
+    quick = first_iteration_frames(case, rng, code, 0, 2)
+    good = frames_for(rng, code, 4, 4.0)
+    bad = frames_for(rng, code, 4, -1.0)
+    specs = []
+    for cap in (1, 32):
+        for et_en in (False, True):
+            specs.append((0, cap, et_en, good.pop()))
+            specs.append((0, cap, et_en, bad.pop()))
+    specs += [(0, 1, True, quick[0]), (0, 32, True, quick[1])]
     jobs = case.run_jobs(specs)
-    assert jobs[3].result['iterations'] == 32
+    for job in jobs:
+        r = job.result
+        if not job.et_en:
+            assert r['iterations'] == job.cap
+        elif r['converged']:
+            assert r['iterations'] <= job.cap
+        else:
+            assert r['iterations'] == job.cap
+    assert jobs[7].result['iterations'] == 32
+    assert jobs[8].result['iterations'] == 1 and jobs[9].result['iterations'] == 1
     case.finish()
     return case
 
@@ -445,6 +483,36 @@ def test_eight_profiles(args, rng):
             beats = frames_for(rng, codes[p], 1, 3.5)[0]
             specs.append((p, 6, (p + round_index) % 2 == 0, beats))
     case.run_jobs(specs)
+    case.finish()
+    return case
+
+
+@test
+def test_eight_profiles_et(args, rng):
+    case = new_case(args, 'test_eight_profiles_et: eight profiles back to '
+                    'back, early termination on, off and mixed')
+    legal = list(range(16, args.zmax + 1, 8))
+    picks = np.linspace(0, len(legal) - 1, 8).round().astype(int)[::-1]
+    loader = Loader(case)
+    codes = []
+    for p in range(8):
+        rows = 2 + p % 4
+        code = cg.random_code(rng, rows, rows + 5 + p, legal[picks[p]])
+        loader.load(p, code, cg.trained_weights(rng, case.cfg), 8)
+        codes.append(code)
+    quick = [first_iteration_frames(case, rng, codes[p], p, 2)
+             for p in range(8)]
+
+    # all on with one-iteration frames, all off, then mixed caps and noise
+    groups = [[(p, 8, True, quick[p][0]) for p in range(8)],
+              [(p, 8, False, frames_for(rng, codes[p], 1, 3.0)[0])
+               for p in range(8)],
+              [(p, 1 if p % 3 == 0 else 8, p % 2 == 0,
+                quick[p][1] if p % 4 == 1
+                else frames_for(rng, codes[p], 1, 2.5)[0])
+               for p in (7, 0, 6, 1, 5, 2, 4, 3)]]
+    for specs in groups:
+        case.run_jobs(specs, marks=True)
     case.finish()
     return case
 
@@ -835,6 +903,482 @@ def test_reset(args, rng):
     case.reset(1)
     reload()
     case.run_jobs(jobs_on(0, 6, False, frames_for(rng, code, 2, 3.0)))
+    case.finish()
+    return case
+
+
+@test
+def test_strobes(args, rng):
+    case = new_case(args, 'test_strobes: write strobes and address bits 1 '
+                    'and 0 are ignored')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 3, 10, z)
+    weights, offsets = cg.trained_weights(rng, case.cfg)
+    profile = cg.make_profile(code, 40)
+    cap = 3
+
+    def strobes():
+        return int(rng.integers(16)), int(rng.integers(4))
+
+    case.comment('profile loaded with random strobes and low address bits')
+    for index, value in enumerate(profile.fields()):
+        strb, low = strobes()
+        case.wr(prof_addr(0, index) | low, value, OKAY, strb=strb)
+    for k, edge in enumerate(profile.edges):
+        strb, low = strobes()
+        case.wr(edge_addr(40 + k) | low, edge.word(case.cfg), OKAY, strb=strb)
+    for t in range(cap):
+        for k in range(profile.edge_count):
+            e = 40 + k
+            strb, low = strobes()
+            case.wr(weight_addr(t, e) | low,
+                    int(weights[t, e]) | (int(offsets[t, e]) << 8), OKAY,
+                    strb=strb)
+    case.wr(prof_addr(0, PROF_VALID) | 3, 1, OKAY, strb=0)
+    for index in range(7):
+        case.rd(prof_addr(0, index) | int(rng.integers(4)))
+    for e in (40, 40 + profile.edge_count - 1):
+        case.rd(edge_addr(e) | 1)
+        case.rd(weight_addr(cap - 1, e) | 2)
+
+    case.comment('every byte is written whatever the strobes')
+    for strb, value in ((0x0, 0x1F), (0x1, 0x00), (0x2, 0x15), (0x8, 0x0A),
+                        (0xE, 0x00)):
+        case.wr(REG_IRQ_ENABLE, value, OKAY, strb=strb)
+        case.rd(REG_IRQ_ENABLE)
+    for strb, word in ((0x0, 0x01FF3F2A), (0x1, 0x00A53F15), (0xC, 0x1234)):
+        case.wr(edge_addr(500) | 2, word, OKAY, strb=strb)
+        case.rd(edge_addr(500))
+    for strb, word in ((0x0, 0x0715), (0x2, 0x0321), (0x1, 0x0400)):
+        case.wr(weight_addr(31, 511), word, OKAY, strb=strb)
+        case.rd(weight_addr(31, 511))
+
+    case.comment('refused submission, write-one-to-clear and counter clear')
+    case.wr(REG_JOB_SUBMIT | 1, job_word(0x55, 3, 4, False), SLVERR, strb=0)
+    case.rd(REG_CNT_SUB_REF)
+    case.wr(REG_IRQ_STATUS | 2, 1 << 1, OKAY, strb=0x4)
+    case.rd(REG_IRQ_STATUS)
+    case.wr(REG_CTRL | 3, 1, OKAY, strb=0x2)
+    case.rd(REG_CNT_SUB_REF)
+
+    case.comment('submissions with strobes, low address bits and bits 31:26 set')
+    beats = frames_for(rng, code, 4, 3.5)
+    jobs = []
+    for index in range(4):
+        strb, low = strobes()
+        word = job_word(0x700 + index, 0, cap, index % 2 == 1)
+        word |= int(rng.integers(1, 64)) << 26
+        case.wr(REG_JOB_SUBMIT | low, word, OKAY, strb=strb)
+        jobs.append(case.jobs[-1])
+    case.rd(REG_QUEUE)
+    case.attach(jobs, beats)
+    for job in jobs:
+        case.queue_job(job)
+    case.drain()
+    case.finish()
+    return case
+
+
+@test
+def test_same_cycle(args, rng):
+    case = new_case(args, 'test_same_cycle: a write and a read presented '
+                    'together, the write served first')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 3, 10, z)
+    weights = cg.trained_weights(rng, case.cfg)
+    Loader(case).load(0, code, weights, 4)
+    layers = case.prof[0][PROF_LAYERS]
+
+    case.comment('plain registers')
+    case.wrrd(REG_IRQ_ENABLE, 0x15, REG_IRQ_ENABLE)
+    case.wrrd(REG_IRQ_ENABLE, 0x0A, REG_IRQ_ENABLE)
+    case.wrrd(prof_addr(1, PROF_Z), 0x48, prof_addr(1, PROF_Z))
+    case.wrrd(prof_addr(1, PROF_COUNT), 0x3FF, prof_addr(1, PROF_COUNT))
+    case.wrrd(edge_addr(500), 0x01071A05, edge_addr(500))
+    case.wrrd(weight_addr(7, 500), 0x0517, weight_addr(7, 500))
+    case.wrrd(REG_IRQ_ENABLE, 0, REG_CNT_WR_REF)
+
+    case.comment('VALID follows the write it meets')
+    case.wrrd(prof_addr(0, PROF_VALID), 0, prof_addr(0, PROF_VALID))
+    case.wrrd(prof_addr(0, PROF_VALID), 1, prof_addr(0, PROF_VALID))
+    case.wrrd(prof_addr(0, PROF_LAYERS), layers, prof_addr(0, PROF_VALID))
+    case.wrrd(prof_addr(0, PROF_VALID), 1, prof_addr(0, PROF_VALID))
+    case.wrrd(prof_addr(1, PROF_VALID), 1, REG_CNT_WR_REF)
+    case.wrrd(prof_addr(1, PROF_VALID), 1, REG_IRQ_STATUS)
+
+    case.comment('refusals, write-one-to-clear and counter clear')
+    case.wrrd(REG_JOB_SUBMIT, job_word(0x40, 2, 4, False), REG_CNT_SUB_REF)
+    case.wrrd(REG_JOB_SUBMIT, job_word(0x41, 0, 0, False), REG_IRQ_STATUS)
+    case.wrrd(REG_IRQ_STATUS, 1 << 1, REG_IRQ_STATUS)
+    case.wrrd(REG_IRQ_STATUS, 0x1F, REG_IRQ_STATUS)
+    case.wrrd(REG_CTRL, 1, REG_CNT_SUB_REF)
+    case.wrrd(REG_CTRL, 1, REG_CNT_WR_REF)
+    case.wrrd(0x00038, 1, 0x0003C)
+    case.wrrd(0x0011C, 1, REG_CNT_WR_REF)
+
+    case.comment('submissions read back through the queue status')
+    jobs = []
+    for index in range(8):
+        target = REG_STATUS if index == 3 else REG_QUEUE
+        case.wrrd(REG_JOB_SUBMIT, job_word(0x80 + index, 0, 4, index % 2 == 0),
+                  target, mask=0x1 if target == REG_STATUS else 0xFFFFFFFF)
+        jobs.append(case.jobs[-1])
+    case.wrrd(REG_JOB_SUBMIT, job_word(0x90, 0, 4, False), REG_QUEUE)
+    case.wrrd(REG_JOB_SUBMIT, job_word(0x91, 0, 4, False), REG_CNT_SUB_REF)
+    case.wrrd(prof_addr(0, PROF_Z), case.prof[0][PROF_Z], REG_CNT_WR_REF)
+    case.wrrd(edge_addr(case.prof[0][PROF_BASE]), 0, prof_addr(0, PROF_VALID))
+
+    case.attach(jobs, frames_for(rng, code, 8, 3.5))
+    for job in jobs:
+        case.queue_job(job)
+    case.drain()
+    case.wrrd(prof_addr(0, PROF_Z), case.prof[0][PROF_Z],
+              prof_addr(0, PROF_VALID))
+    case.finish()
+    return case
+
+
+@test
+def test_reset_cut(args, rng):
+    case = new_case(args, 'test_reset_cut: reset inside a bus transaction, '
+                    'an input frame and an output frame')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 3, 8, z)
+    weights = cg.trained_weights(rng, case.cfg)
+    cap = 4
+
+    def reload():
+        Loader(case).load(0, code, weights, cap)
+
+    def after_release(enable):
+        """Every port busy from the release: a frame, a write and a read."""
+        frame = frames_for(rng, code, 1, 3.5)[0]
+        queue_input(case, frame)
+        case.wrrd(REG_IRQ_ENABLE, enable, REG_IRQ_ENABLE)
+        case.rd(prof_addr(0, PROF_Z))
+        case.rd(REG_QUEUE)
+        case.rd(REG_CNT_DONE)
+        reload()
+        job = case.submit(0, cap, True, resp=OKAY)
+        case.attach([job], [frame])
+        case.queue_job(job, inputs=False)
+        case.drain()
+        case.check_counters()
+        case.wr(REG_IRQ_STATUS, 0x1F, OKAY)
+
+    reload()
+    case.comment('address of a write accepted, its data never sent')
+    case.reset(2, cut=('aw', prof_addr(0, PROF_Z), 0))
+    after_release(0x0A)
+
+    case.comment('data of a write accepted, its address never sent')
+    case.reset(1, cut=('w', 0, 0x13))
+    after_release(0x05)
+
+    case.comment('write response pending')
+    case.reset(3, cut=('b', prof_addr(1, PROF_Z), 0x20))
+    after_release(0x11)
+
+    case.comment('read data pending')
+    case.reset(1, cut=('r', REG_ID, 0))
+    after_release(0x1F)
+
+    case.comment('half an input frame received')
+    job = case.submit(0, cap, False, resp=OKAY)
+    frame = frames_for(rng, code, 1, 3.5)[0]
+    queue_input(case, frame[:len(frame) // 2])
+    case.drain()
+    case.reset(2)
+    after_release(0x03)
+
+    case.comment('part of an output frame sent')
+    job = case.submit(0, cap, False, resp=OKAY)
+    case.attach([job], frames_for(rng, code, 1, 3.5))
+    total = len(data_beats(job.result['bits']))
+    sent = max(1, total // 2)
+    case.sinkstop(sent)
+    queue_input(case, job.beats)
+    expect_data(case, job, sent)
+    case.drain()
+    case.reset(2)
+    after_release(0x1C)
+
+    case.comment('status beat of an output frame pending')
+    job = case.submit(0, cap, True, resp=OKAY)
+    case.attach([job], frames_for(rng, code, 1, 3.5))
+    case.sinkstop(total)
+    queue_input(case, job.beats)
+    expect_data(case, job)
+    case.drain()
+    case.wait(20)
+    case.reset(1)
+    after_release(0x01)
+    case.finish()
+    return case
+
+
+@test
+def test_races(args, rng):
+    case = new_case(args, 'test_races: retirement against counter clear, '
+                    'interrupt clear and a submission to a full queue')
+    code = cg.random_code(rng, 2, 6, 16)
+    weights = cg.trained_weights(rng, case.cfg)
+    cap = 2
+
+    def reload():
+        Loader(case).load(0, code, weights, cap)
+
+    def park(count):
+        """Run count jobs and hold the last one before its status beat."""
+        jobs = [case.submit(0, cap, False, resp=OKAY) for _ in range(count)]
+        case.attach(jobs, frames_for(rng, code, count, 3.0))
+        held = jobs[-1]
+        beats = sum(output_beats(job) for job in jobs[:-1])
+        case.sinkstop(beats + output_beats(held) - 1)
+        for job in jobs[:-1]:
+            case.queue_job(job)
+        queue_input(case, held.beats)
+        expect_data(case, held)
+        case.drain()
+        return held
+
+    reload()
+    case.enable_irq(1 << 0)
+
+    # The clear wins over an increment in its cycle, so a counter must read
+    # either the retirement alone or nothing, never the count before.
+    for delay in range(14):
+        case.comment(f'counter clear, retirement released after {delay}')
+        held = park(3)
+        expect_status(case, held)
+        case.sinkhold(delay)
+        case.mark(f'clear_{delay}')
+        case.emit(f'wr {REG_CTRL:05x} 00000001 0')
+        case.mark(f'clear_{delay}_done')
+        case.emit('drain')
+        case.wait(8)
+        case.rd(REG_CNT_DONE, data=[0, 1])
+        case.rd(REG_CNT_CONV,
+                data=[0, 1] if held.result['converged'] else [0])
+        for addr in (REG_CNT_WR_REF, REG_CNT_SUB_REF, REG_CNT_LEN,
+                     REG_CNT_PROF):
+            case.rd(addr, data=0)
+        held.state = 'running'
+        case.retire(held)
+        case.wr(REG_CTRL, 1, OKAY)
+
+    # An event sets its bit even when a one is written to it in the same
+    # cycle. The bit starts clear, so irq_o must rise in every case, though
+    # it may fall again when the event came first.
+    for delay in range(14):
+        case.comment(f'interrupt clear, retirement released after {delay}')
+        held = park(3)
+        case.clear_irq()
+        case.wait(4)
+        case.irq(0)
+        case.emit('irqwatch')
+        expect_status(case, held)
+        case.sinkhold(delay)
+        case.mark(f'irq_{delay}')
+        case.emit(f'wr {REG_IRQ_STATUS:05x} 00000001 0')
+        case.mark(f'irq_{delay}_done')
+        case.emit('drain')
+        case.wait(8)
+        held.state = 'running'
+        case.retire(held)
+        case.emit('irqseen 1')
+        case.rd(REG_IRQ_STATUS, data=[0, 1])
+        case.rd(REG_CNT_DONE)
+        case.clear_irq()
+        case.wr(REG_CTRL, 1, OKAY)
+
+    # A profile write meeting the retirement of its last job may go either
+    # way. One issued after JOBS_DONE shows the retirement must be accepted.
+    for delay in range(10):
+        case.comment(f'profile write, retirement released after {delay}')
+        held = park(1)
+        expect_status(case, held)
+        case.sinkhold(delay)
+        case.mark(f'profile_{delay}')
+        case.emit(f'wr {prof_addr(0, PROF_Z):05x} {case.prof[0][PROF_Z]:08x} '
+                  '0|2')
+        case.mark(f'profile_{delay}_done')
+        case.emit('drain')
+        held.state = 'running'
+        case.retire(held)
+        case.poll(REG_CNT_DONE, case.count['done'], 0xFFFFFFFF)
+        case.rd(prof_addr(0, PROF_VALID), data=[0, 1], tied=True)
+        case.rd(REG_CNT_WR_REF, data=[0, 1], tied=True)
+        case.wr(prof_addr(0, PROF_Z), case.prof[0][PROF_Z], OKAY)
+        case.rd(prof_addr(0, PROF_VALID))
+        case.wr(prof_addr(0, PROF_VALID), 1, OKAY)
+        case.clear_irq()
+        case.wr(REG_CTRL, 1, OKAY)
+
+    # A submission meeting a retirement with the queue full may go either
+    # way. One issued after QUEUE_STATUS shows room must be accepted.
+    case.enable_irq(0)
+    for delay in range(10):
+        case.comment(f'full queue, retirement released after {delay}')
+        jobs = [case.submit(0, cap, delay % 2 == 0, resp=OKAY)
+                for _ in range(8)]
+        case.attach(jobs, frames_for(rng, code, 8, 3.0))
+        first = jobs[0]
+        case.sinkstop(output_beats(first) - 1)
+        queue_input(case, first.beats)
+        expect_data(case, first)
+        case.drain()
+        case.rd(REG_QUEUE)
+        expect_status(case, first)
+        for job in jobs[1:]:
+            case.queue_job(job)
+        case.sinkhold(delay)
+        word = job_word(0xA00 + delay, 0, cap, False)
+        case.mark(f'submit_{delay}')
+        case.emit(f'wr {REG_JOB_SUBMIT:05x} {word:08x} 0|2')
+        case.mark(f'submit_{delay}_done')
+        case.poll(REG_QUEUE, 0, 0x100)
+        word = job_word(0xB00 + delay, 0, cap, False)
+        case.emit(f'wr {REG_JOB_SUBMIT:05x} {word:08x} 0')
+        case.emit('drain')
+        case.wait(8)
+        case.rd(REG_QUEUE, data=[0x002, 0x001], tied=True)
+        case.rd(REG_CNT_SUB_REF, data=[0, 1], tied=True)
+        case.rd(REG_CNT_DONE, data=8)
+        case.rd(REG_STATUS, mask=0x1, data=1)
+
+        # The jobs without a frame are dropped by a reset
+        case.reset(2)
+        case.rd(REG_QUEUE)
+        reload()
+    case.finish()
+    return case
+
+
+@test
+def test_status(args, rng):
+    case = new_case(args, 'test_status: STATUS bits through ingest, output '
+                    'and a dropped tail')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 3, 10, z)
+    Loader(case).load(0, code, cg.trained_weights(rng, case.cfg), 4)
+    busy, ingest, decode, output = 1, 2, 4, 8
+    case.rd(REG_STATUS, data=0)
+
+    case.comment('job queued, no frame')
+    job = case.submit(0, 4, False, resp=OKAY)
+    case.attach([job], frames_for(rng, code, 1, 3.5))
+    case.rd(REG_STATUS, mask=busy | decode | output, data=busy)
+
+    case.comment('half a frame received')
+    half = len(job.beats) // 2
+    queue_input(case, job.beats[:half])
+    case.drain()
+    case.rd(REG_STATUS, mask=0xF, data=busy | ingest)
+
+    case.comment('result held after its first beat')
+    case.sinkstop(1)
+    queue_input(case, job.beats[half:])
+    expect_data(case, job, 1)
+    case.drain()
+    case.wait(50)
+    case.rd(REG_STATUS, mask=busy | ingest | output, data=busy | output)
+    data = data_beats(job.result['bits'])
+    for last, keep, word in data[1:]:
+        case.emit(f'out {last} {keep:02x} {word:016x}')
+    expect_status(case, job)
+    case.sinkhold(0)
+    job.state = 'running'
+    case.drain()
+    case.rd(REG_STATUS, data=0)
+
+    case.comment('tail of an overlong frame dropped with no job queued')
+    job = case.submit(0, 4, True, resp=OKAY)
+    frame = [list(beat) for beat in frames_for(rng, code, 1, 3.5)[0]]
+    frame[-1][0] = False
+    tail = [[False, int(rng.integers(1 << 63))] for _ in range(6)]
+    closing = [True, int(rng.integers(1 << 63))]
+    case.attach([job], [frame + tail + [closing]])
+    assert job.result['length_error']
+    queue_input(case, frame + tail)
+    case.queue_job(job, inputs=False)
+    case.drain()
+    case.rd(REG_STATUS, mask=0xF, data=ingest)
+    case.rd(REG_QUEUE)
+    queue_input(case, [closing])
+    case.drain()
+    case.rd(REG_STATUS, data=0)
+
+    case.comment('the next frame starts clean')
+    case.run_jobs(jobs_on(0, 4, True, frames_for(rng, code, 2, 3.5)))
+    case.rd(REG_STATUS, data=0)
+    case.finish()
+    return case
+
+
+@test
+def test_shared_ranges(args, rng):
+    case = new_case(args, 'test_shared_ranges: profiles naming overlapping '
+                    'edge ranges')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 4, 16, z)
+    weights, offsets = cg.trained_weights(rng, case.cfg)
+    cap = 6
+    base = 20
+    profile = cg.make_profile(code, base)
+    case.load_profile(0, profile, weights, offsets, cap)
+    count = profile.edge_count
+    two_layers = layer_starts(profile)[2]
+
+    case.comment('profile 1 on the same range with fewer information columns')
+    fields = [z, code.rows, code.cols, code.info_cols - 2, base, count]
+    for index, value in enumerate(fields):
+        case.wr(prof_addr(1, index), value, OKAY)
+    case.wr(prof_addr(1, PROF_VALID), 1, OKAY)
+
+    case.comment('profile 2 on the first two layers of the range')
+    fields = [z, 2, code.cols, code.info_cols, base, two_layers]
+    for index, value in enumerate(fields):
+        case.wr(prof_addr(2, index), value, OKAY)
+    case.wr(prof_addr(2, PROF_VALID), 1, OKAY)
+
+    specs = []
+    for index, beats in enumerate(frames_for(rng, code, 6, 3.0)):
+        specs.append((index % 3, cap, index >= 3, beats))
+    case.run_jobs(specs)
+
+    case.comment('a job on profile 1 locks the shared entries')
+    case.sinkhold(100000)
+    job = case.submit(1, cap, False, resp=OKAY)
+    case.attach([job], frames_for(rng, code, 1, 3.0))
+    case.queue_job(job)
+    case.wait(300)
+    case.wr(prof_addr(0, PROF_Z), z, OKAY)
+    case.wr(prof_addr(0, PROF_VALID), 1, OKAY)
+    case.wr(prof_addr(2, PROF_COUNT), two_layers, OKAY)
+    case.wr(prof_addr(2, PROF_VALID), 1, OKAY)
+    case.wr(prof_addr(1, PROF_INFO), code.info_cols, SLVERR)
+    case.wr(edge_addr(base), profile.edges[0].word(case.cfg), SLVERR)
+    case.wr(edge_addr(base + count - 1),
+            profile.edges[-1].word(case.cfg), SLVERR)
+    case.wr(weight_addr(0, base + two_layers), 0x20, SLVERR)
+    case.wr(edge_addr(base - 1), 0x0101, OKAY)
+    case.wr(weight_addr(cap, base + count), 0x0410, OKAY)
+    case.rd(REG_CNT_WR_REF)
+    for p in range(3):
+        case.rd(prof_addr(p, PROF_VALID))
+    case.sinkhold(0)
+    case.drain()
+
+    case.comment('edge and weight writes leave VALID set')
+    case.wr(edge_addr(base + 1), profile.edges[1].word(case.cfg), OKAY)
+    case.wr(weight_addr(1, base + 1),
+            int(weights[1, base + 1]) | (int(offsets[1, base + 1]) << 8), OKAY)
+    for p in range(3):
+        case.rd(prof_addr(p, PROF_VALID))
+    specs = [(p, cap, p == 1, beats)
+             for p, beats in zip((2, 1, 0), frames_for(rng, code, 3, 3.0))]
+    case.run_jobs(specs)
     case.finish()
     return case
 

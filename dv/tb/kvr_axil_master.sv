@@ -37,6 +37,7 @@ module kvr_axil_master #(
   int unsigned random_state;
   int unsigned ready_percent = 75;
   bit          quick_next = 1'b1;
+  bit          hold_response = 1'b0;
 
   function automatic int unsigned draw(int unsigned range);
     random_state = kvr_tb_pkg::xorshift(random_state);
@@ -70,20 +71,57 @@ module kvr_axil_master #(
   initial
     forever begin
       @(posedge clk_i);
-      bready_o <= rst_ni && (draw(100) < ready_percent);
-      rready_o <= rst_ni && (draw(100) < ready_percent);
+      bready_o <= rst_ni && !hold_response && (draw(100) < ready_percent);
+      rready_o <= rst_ni && !hold_response && (draw(100) < ready_percent);
     end
 
   // The first access after a reset goes out with no delay, so the checks can
   // see it accepted at the second rising edge after release.
-  initial forever @(negedge rst_ni) quick_next = 1'b1;
+  initial
+    forever begin
+      @(negedge rst_ni);
+      quick_next    = 1'b1;
+      hold_response = 1'b0;
+      awvalid_o <= 1'b0;
+      wvalid_o  <= 1'b0;
+      arvalid_o <= 1'b0;
+    end
+
+  // ===========================================================================
+  // Channel handshakes
+  // ===========================================================================
+
+  task automatic send_aw(input logic [AddrWidth-1:0] addr);
+    awaddr_o  <= addr;
+    awvalid_o <= 1'b1;
+    do @(posedge clk_i); while (!awready_i);
+    awvalid_o <= 1'b0;
+    awaddr_o  <= 'x;
+  endtask
+
+  task automatic send_w(input logic [DataWidth-1:0] data, input logic [DataWidth/8-1:0] strb);
+    wdata_o  <= data;
+    wstrb_o  <= strb;
+    wvalid_o <= 1'b1;
+    do @(posedge clk_i); while (!wready_i);
+    wvalid_o <= 1'b0;
+    wdata_o  <= 'x;
+  endtask
+
+  task automatic send_ar(input logic [AddrWidth-1:0] addr);
+    araddr_o  <= addr;
+    arvalid_o <= 1'b1;
+    do @(posedge clk_i); while (!arready_i);
+    arvalid_o <= 1'b0;
+    araddr_o  <= 'x;
+  endtask
 
   // ===========================================================================
   // Write
   // ===========================================================================
 
   task automatic write(input logic [AddrWidth-1:0] addr, input logic [DataWidth-1:0] data,
-                       output logic [1:0] resp);
+                       input logic [DataWidth/8-1:0] strb, output logic [1:0] resp);
     int unsigned aw_delay = 0;
     int unsigned w_delay = 0;
 
@@ -96,20 +134,11 @@ module kvr_axil_master #(
     fork
       begin
         repeat (aw_delay) @(posedge clk_i);
-        awaddr_o  <= addr;
-        awvalid_o <= 1'b1;
-        do @(posedge clk_i); while (!awready_i);
-        awvalid_o <= 1'b0;
-        awaddr_o  <= 'x;
+        send_aw(addr);
       end
       begin
         repeat (w_delay) @(posedge clk_i);
-        wdata_o  <= data;
-        wstrb_o  <= '1;
-        wvalid_o <= 1'b1;
-        do @(posedge clk_i); while (!wready_i);
-        wvalid_o <= 1'b0;
-        wdata_o  <= 'x;
+        send_w(data, strb);
       end
     join
 
@@ -129,15 +158,74 @@ module kvr_axil_master #(
     quick_next = 1'b0;
 
     repeat (ar_delay) @(posedge clk_i);
-    araddr_o  <= addr;
-    arvalid_o <= 1'b1;
-    do @(posedge clk_i); while (!arready_i);
-    arvalid_o <= 1'b0;
-    araddr_o  <= 'x;
+    send_ar(addr);
 
     do @(posedge clk_i); while (!(rvalid_i && rready_o));
     data = rdata_i;
     resp = rresp_i;
+  endtask
+
+  // ===========================================================================
+  // Write and read in the same cycle
+  // ===========================================================================
+
+  // AW, W and AR go out together with no delay, and each response is taken
+  // whenever it comes.
+  task automatic write_read(input logic [AddrWidth-1:0] write_addr,
+                            input logic [DataWidth-1:0] write_data,
+                            input logic [DataWidth/8-1:0] strb,
+                            input logic [AddrWidth-1:0] read_addr, output logic [1:0] write_resp,
+                            output logic [DataWidth-1:0] read_data, output logic [1:0] read_resp);
+    quick_next = 1'b0;
+    fork
+      begin
+        fork
+          send_aw(write_addr);
+          send_w(write_data, strb);
+        join
+        do @(posedge clk_i); while (!(bvalid_i && bready_o));
+        write_resp = bresp_i;
+      end
+      begin
+        send_ar(read_addr);
+        do @(posedge clk_i); while (!(rvalid_i && rready_o));
+        read_data = rdata_i;
+        read_resp = rresp_i;
+      end
+    join
+  endtask
+
+  // ===========================================================================
+  // Transaction cut by reset
+  // ===========================================================================
+
+  // Leaves a transaction half done and returns, so the caller can assert
+  // reset: aw and w send one write channel only, b and r hold the response
+  // with its ready low. Returns 0 for an unknown phase.
+  task automatic cut(input string phase, input logic [AddrWidth-1:0] addr,
+                     input logic [DataWidth-1:0] data, output bit known);
+    known = 1'b1;
+    quick_next = 1'b0;
+    case (phase)
+      "aw": send_aw(addr);
+      "w":  send_w(data, '1);
+      "b": begin
+        hold_response = 1'b1;
+        @(posedge clk_i);
+        fork
+          send_aw(addr);
+          send_w(data, '1);
+        join
+        while (!bvalid_i) @(posedge clk_i);
+      end
+      "r": begin
+        hold_response = 1'b1;
+        @(posedge clk_i);
+        send_ar(addr);
+        while (!rvalid_i) @(posedge clk_i);
+      end
+      default: known = 1'b0;
+    endcase
   endtask
 
 endmodule

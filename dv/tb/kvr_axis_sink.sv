@@ -29,6 +29,8 @@ module kvr_axis_sink #(
   int unsigned stall_percent = 0;
   int unsigned random_state;
   int unsigned hold_cycles = 0;
+  bit          stopping = 1'b0;
+  int unsigned stop_left = 0;
   longint unsigned frames_received = 0;
   int unsigned beat_in_frame = 0;
   int dump_file = 0;
@@ -64,10 +66,17 @@ module kvr_axis_sink #(
 
   function automatic void hold(int unsigned cycles);
     hold_cycles = cycles;
+    stopping    = 1'b0;
+  endfunction
+
+  // Accept this many more beats, then keep tready low until hold or reset
+  function automatic void stop_after(int unsigned beats);
+    stopping  = 1'b1;
+    stop_left = beats;
   endfunction
 
   function automatic bit held();
-    return hold_cycles != 0;
+    return hold_cycles != 0 || (stopping && stop_left == 0);
   endfunction
 
   // ===========================================================================
@@ -86,17 +95,24 @@ module kvr_axis_sink #(
 
   initial
     forever begin
+      @(negedge rst_ni);
+      expected.delete();
+      hold_cycles   = 0;
+      stopping      = 1'b0;
+      beat_in_frame = 0;
+    end
+
+  initial
+    forever begin
       beat_t want;
       logic [DataWidth-1:0] mask;
-      @(posedge clk_i);
+      @(posedge clk_i or posedge rst_ni);
       if (!rst_ni) begin
-        expected.delete();
         tready_o <= 1'b0;
-        hold_cycles   = 0;
-        beat_in_frame = 0;
       end else begin
         if (tvalid_i && tready_o) begin
           kvr_tb_pkg::progress = 1'b1;
+          if (stopping && stop_left != 0) stop_left--;
 
           if (expected.size() == 0) begin
             kvr_tb_pkg::check_fail($sformatf(
@@ -143,7 +159,8 @@ module kvr_axis_sink #(
         end
 
         random_state = kvr_tb_pkg::xorshift(random_state);
-        tready_o <= (hold_cycles == 0) && (random_state % 100 >= stall_percent);
+        tready_o <= (hold_cycles == 0) && !(stopping && stop_left == 0)
+                    && (random_state % 100 >= stall_percent);
         if (hold_cycles != 0) hold_cycles--;
       end
     end

@@ -51,12 +51,20 @@ module kvr_axis_source #(
   // Drive
   // ===========================================================================
 
+  // Reset drops the queue as it is asserted, so beats queued in the cycle of
+  // release survive and go out from the release itself.
+  initial
+    forever begin
+      @(negedge rst_ni);
+      queue.delete();
+      tvalid_o <= 1'b0;
+    end
+
   initial
     forever begin
       bit present;
-      @(posedge clk_i);
+      @(posedge clk_i or posedge rst_ni);
       if (!rst_ni) begin
-        queue.delete();
         tvalid_o <= 1'b0;
       end else begin
         if (tvalid_o && tready_i) begin

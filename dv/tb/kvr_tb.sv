@@ -32,6 +32,7 @@ module kvr_tb;
   localparam int unsigned InitialReset = 4;
   localparam int unsigned MaxFailures = 50;
   localparam int unsigned QuietCycles = 100;
+  localparam int unsigned PollLimit = 2000;
 
   // ===========================================================================
   // Clock, reset and port signals
@@ -269,6 +270,66 @@ module kvr_tb;
     return 1'b1;
   endfunction
 
+  typedef logic [63:0] values_t[$];
+
+  // One hex value or several joined by | (any) or / (tied)
+  function automatic bit parse_choices(string text, output values_t values, output bit tied);
+    int start = 0;
+    values = {};
+    tied   = 1'b0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] == "/") tied = 1'b1;
+      if (i == text.len() || text[i] == "|" || text[i] == "/") begin
+        logic [63:0] value;
+        if (!parse_hex(text.substr(start, i - 1), value)) return 1'b0;
+        values.push_back(value);
+        start = i + 1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int match_index(logic [63:0] value, logic [63:0] mask, values_t choices);
+    foreach (choices[i]) if ((value & mask) == choices[i]) return i;
+    return -1;
+  endfunction
+
+  // Alternative taken by the last write with several responses
+  int unsigned write_choice = 0;
+
+  function automatic string show(values_t choices, int digits);
+    string text = "";
+    foreach (choices[i]) begin
+      text = {text, (i == 0) ? "" : "|", (digits == 1) ? $sformatf("%0h", choices[i][3:0]) :
+          $sformatf("%08h", choices[i][31:0])};
+    end
+    return text;
+  endfunction
+
+  // ===========================================================================
+  // Reset and interrupt watch
+  // ===========================================================================
+
+  bit irq_seen;
+
+  initial begin
+    irq_seen = 1'b0;
+    forever @(posedge clk) if (irq) irq_seen = 1'b1;
+  end
+
+  // Asserted at a falling edge of the clock, so the outputs must clear without
+  // a rising edge, and released just after a rising edge.
+  task automatic apply_reset(longint unsigned cycles);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    #1;
+    kvr_tb_pkg::check(!(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid
+                        || s_axil_rvalid || s_axis_tready || m_axis_tvalid || irq),
+                      "ready, valid or irq_o high after reset was asserted");
+    repeat (cycles == 0 ? 1 : int'(cycles)) @(posedge clk);
+    rst_ni <= 1'b1;
+  endtask
+
   // ===========================================================================
   // Script commands
   // ===========================================================================
@@ -281,43 +342,123 @@ module kvr_tb;
     bit                     ok = 1'b1;
     logic            [31:0] data;
     logic            [ 1:0] resp;
+    logic            [63:0] pair                                                     [7];
+    logic            [31:0] read_data;
+    logic            [ 1:0] read_resp;
+    values_t                choices;
+    values_t                resps;
+    bit                     known;
+    bit                     tied;
+    int                     index;
 
     // Every command but wait counts as stalled while it takes no step
     command_busy = command != "wait";
 
     case (command)
       "wr": begin
-        ok = tokens.size() == 4;
-        for (int i = 1; i < 4 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        ok = (tokens.size() == 4 || tokens.size() == 5) && parse_choices(tokens[3], resps, tied)
+            && !tied;
+        field[3] = 64'hF;
+        for (int i = 1; i < tokens.size() && ok; i++) begin
+          if (i != 3) ok = parse_hex(tokens[i], field[i-1]);
+        end
         if (ok) begin
-          u_axil.write(field[0][16:0], field[1][31:0], resp);
-          kvr_tb_pkg::check(resp == field[2][1:0], $sformatf(
-                            "%s: write %05h data %08h, expected resp %0d, got %0d",
+          u_axil.write(field[0][16:0], field[1][31:0], field[3][3:0], resp);
+          index = match_index(64'(resp), '1, resps);
+          if (resps.size() > 1 && index >= 0) write_choice = index;
+          kvr_tb_pkg::check(index >= 0, $sformatf(
+                            "%s: write %05h data %08h strb %h, expected resp %s, got %0d",
                             where,
                             field[0][16:0],
                             field[1][31:0],
-                            field[2][1:0],
+                            field[3][3:0],
+                            show(resps, 1),
                             resp
                             ));
         end
       end
 
       "rd": begin
-        ok = tokens.size() == 5;
-        for (int i = 1; i < 5 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        ok = tokens.size() == 5 && parse_choices(tokens[2], choices, tied);
+        for (int i = 1; i < 5 && ok; i++) if (i != 2) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok && tied) begin
+          ok = write_choice < choices.size();
+          if (ok) choices = '{choices[write_choice]};
+        end
         if (ok) begin
           u_axil.read(field[0][16:0], data, resp);
-          kvr_tb_pkg::check(resp == field[3][1:0] && (data & field[2][31:0]) == field[1][31:0],
-                            $sformatf(
-                            "%s: read %05h, expected data %08h mask %08h resp %0d, got data %08h resp %0d",
+          kvr_tb_pkg::check(resp == field[3][1:0] && match_index(64'(data), 64'(field[2][31:0]), choices
+                            ) >= 0, $sformatf(
+                            "%s: read %05h, expected data %s mask %08h resp %0d, got data %08h resp %0d",
                             where,
                             field[0][16:0],
-                            field[1][31:0],
+                            show(choices, 8),
                             field[2][31:0],
                             field[3][1:0],
                             data,
                             resp
                             ));
+        end
+      end
+
+      "wrrd": begin
+        ok = tokens.size() == 8;
+        for (int i = 1; i < 8 && ok; i++) ok = parse_hex(tokens[i], pair[i-1]);
+        if (ok) begin
+          u_axil.write_read(pair[0][16:0], pair[1][31:0], 4'hF, pair[3][16:0], resp, read_data,
+                            read_resp);
+          kvr_tb_pkg::check(resp == pair[2][1:0], $sformatf(
+                            "%s: write %05h data %08h with a read, expected resp %0d, got %0d",
+                            where,
+                            pair[0][16:0],
+                            pair[1][31:0],
+                            pair[2][1:0],
+                            resp
+                            ));
+          kvr_tb_pkg::check(read_resp == pair[6][1:0] && (read_data & pair[5][31:0]) == pair[4][31:0],
+                            $sformatf(
+                            "%s: read %05h with a write, expected data %08h mask %08h resp %0d, got data %08h resp %0d",
+                            where,
+                            pair[3][16:0],
+                            pair[4][31:0],
+                            pair[5][31:0],
+                            pair[6][1:0],
+                            read_data,
+                            read_resp
+                            ));
+        end
+      end
+
+      "poll": begin
+        ok = tokens.size() == 4;
+        for (int i = 1; i < 4 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) begin
+          int unsigned reads = 0;
+          do begin
+            u_axil.read(field[0][16:0], data, resp);
+            reads++;
+          end while (!(resp == kvr_pkg::RespOkay && (data & field[2][31:0]) == field[1][31:0])
+                     && reads < PollLimit);
+          kvr_tb_pkg::check(reads < PollLimit || (data & field[2][31:0]) == field[1][31:0],
+                            $sformatf(
+                            "%s: read %05h never showed data %08h mask %08h, last %08h resp %0d",
+                            where,
+                            field[0][16:0],
+                            field[1][31:0],
+                            field[2][31:0],
+                            data,
+                            resp
+                            ));
+        end
+      end
+
+      "cut": begin
+        ok = tokens.size() == 5 && parse_decimal(tokens[4], count);
+        for (int i = 2; i < 4 && ok; i++) ok = parse_hex(tokens[i], field[i-2]);
+        if (ok) begin
+          u_axil.cut(tokens[1], field[0][16:0], field[1][31:0], known);
+          ok = known;
+          apply_reset(count);
         end
       end
 
@@ -354,10 +495,20 @@ module kvr_tb;
 
       "reset": begin
         ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
+        if (ok) apply_reset(count);
+      end
+
+      "irqwatch": begin
+        ok = tokens.size() == 1;
+        if (ok) irq_seen = 1'b0;
+      end
+
+      "irqseen": begin
+        ok = tokens.size() == 2 && parse_hex(tokens[1], field[0]);
         if (ok) begin
-          rst_ni <= 1'b0;
-          repeat (count == 0 ? 1 : int'(count)) @(posedge clk);
-          rst_ni <= 1'b1;
+          kvr_tb_pkg::check(irq_seen == field[0][0], $sformatf(
+                            "%s: expected irq_o %s since irqwatch", where,
+                            field[0][0] ? "high in some cycle" : "low throughout"));
         end
       end
 
@@ -369,6 +520,11 @@ module kvr_tb;
       "sinkhold": begin
         ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
         if (ok) u_sink.hold(int'(count));
+      end
+
+      "sinkstop": begin
+        ok = tokens.size() == 2 && parse_decimal(tokens[1], count) && count != 0;
+        if (ok) u_sink.stop_after(int'(count));
       end
 
       default: ok = 1'b0;

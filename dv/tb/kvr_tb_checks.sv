@@ -39,6 +39,10 @@ module kvr_tb_checks (
   localparam logic [16:0] RegIrqEnable = kvr_pkg::RegIrqEnable;
   localparam int unsigned TagWidth = kvr_pkg::TagWidth;
 
+  // Edges from a status beat to irq_o high: two for IRQ_STATUS, one for irq_o
+  // and one for sampling
+  localparam int unsigned IrqLatency = 4;
+
   // TAG, ITERATIONS, CONVERGED, LENGTH_ERR, PROFILE_ERR and BITS_CHANGED
   localparam logic [63:0] StatusFields = 64'h0000_FFFF_073F_FFFF;
 
@@ -70,10 +74,16 @@ module kvr_tb_checks (
   bit                                 have_addr;
   bit                                 have_data;
   bit                                 submit_seen;
+  bit                                 read_open;
   logic        [        TagWidth-1:0] jobs        [$];
   int unsigned                        job_count;
   logic        [kvr_pkg::IrqBits-1:0] irq_enable;
   int unsigned                        enable_age;
+  int unsigned                        irq_wait;
+  bit                                 enable_write;
+  bit                                 submit_write;
+  int unsigned                        jobs_accepted;
+  int unsigned                        frames_closed;
 
   initial
     forever begin
@@ -82,9 +92,13 @@ module kvr_tb_checks (
         have_addr   <= 1'b0;
         have_data   <= 1'b0;
         submit_seen <= 1'b0;
+        read_open   <= 1'b0;
         irq_due     <= 1'b0;
         irq_enable  <= '0;
         enable_age  <= 0;
+        irq_wait    <= 0;
+        jobs_accepted <= 0;
+        frames_closed <= 0;
         jobs.delete();
         job_count <= 0;
         kvr_tb_pkg::jobs_outstanding = 0;
@@ -112,6 +126,7 @@ module kvr_tb_checks (
           have_addr <= 1'b0;
           have_data <= 1'b0;
           if (is_register(write_addr, RegJobSubmit) && s_axil_bresp == kvr_pkg::RespOkay) begin
+            jobs_accepted <= jobs_accepted + 1;
             jobs.push_back(write_data[TagWidth-1:0]);
             job_count <= jobs.size();
             kvr_tb_pkg::jobs_outstanding = jobs.size();
@@ -122,13 +137,42 @@ module kvr_tb_checks (
           end
         end
 
+        if (s_axil_rvalid && s_axil_rready) read_open <= 1'b0;
+
+        // Every frame, a dropped tail included, closes with one tlast beat
+        if (s_axis_tvalid && s_axis_tready && s_axis_tlast) frames_closed <= frames_closed + 1;
+
         // An enabled status bit seen by a read must already drive irq_o
-        if (s_axil_arvalid && s_axil_arready) read_addr <= s_axil_araddr;
+        if (s_axil_arvalid && s_axil_arready) begin
+          read_addr <= s_axil_araddr;
+          read_open <= 1'b1;
+        end
         if (irq_due) kvr_tb_pkg::check(irq_o, "IRQ_STATUS read an enabled bit, irq_o low");
         irq_due <= s_axil_rvalid && s_axil_rready && is_register(
             read_addr, RegIrqStatus
         ) && s_axil_rresp == kvr_pkg::RespOkay &&
             (s_axil_rdata[kvr_pkg::IrqBits-1:0] & irq_enable) != '0;
+
+        // A retirement with JOB_DONE enabled raises irq_o in time, whatever
+        // write to IRQ_STATUS meets it, because the set wins over the clear
+        if (irq_wait != 0) begin
+          if (irq_o) begin
+            irq_wait <= 0;
+          end else if (irq_wait == 1) begin
+            kvr_tb_pkg::check_fail($sformatf(
+                                   "irq_o low %0d edges after a retirement with JOB_DONE enabled",
+                                   IrqLatency));
+            irq_wait <= 0;
+          end else begin
+            irq_wait <= irq_wait - 1;
+          end
+        end
+        if (enable_write) begin
+          irq_wait <= 0;
+        end else if (m_axis_tvalid && m_axis_tready && m_axis_tlast && irq_enable[kvr_pkg::IrqJobDone]
+                     && enable_age >= 2) begin
+          irq_wait <= IrqLatency;
+        end
 
         // Every status beat belongs to the oldest accepted job
         if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
@@ -163,6 +207,12 @@ module kvr_tb_checks (
   default clocking @(posedge clk_i);
   endclocking
 
+  assign enable_write = (s_axil_awvalid && is_register(s_axil_awaddr, RegIrqEnable))
+      || (have_addr && is_register(write_addr, RegIrqEnable));
+
+  assign submit_write = (s_axil_awvalid && is_register(s_axil_awaddr, RegJobSubmit))
+      || (have_addr && is_register(write_addr, RegJobSubmit));
+
   logic any_ready;
   assign any_ready = s_axil_awready || s_axil_wready || s_axil_arready || s_axis_tready;
 
@@ -193,6 +243,11 @@ module kvr_tb_checks (
   assert_no_input_before_job :
   assert property (rst_ni && !submit_seen |-> !s_axis_tready)
   else kvr_tb_pkg::check_fail("s_axis_tready high before any job submission");
+
+  // A frame still open counts as waiting, which covers a dropped tail
+  assert_input_for_job :
+  assert property (rst_ni && s_axis_tready |-> jobs_accepted > frames_closed || submit_write)
+  else kvr_tb_pkg::check_fail("s_axis_tready high with every accepted job's frame closed");
 
   assert_no_output_without_job :
   assert property (rst_ni && m_axis_tvalid |-> job_count != 0)
@@ -236,6 +291,10 @@ module kvr_tb_checks (
       m_axis_tlast
   ))
   else kvr_tb_pkg::check_fail("m_axis_tvalid dropped or payload changed before tready");
+
+  assert_r_after_read :
+  assert property (rst_ni && s_axil_rvalid |-> read_open)
+  else kvr_tb_pkg::check_fail("RVALID without an accepted read address");
 
   assert_b_after_write :
   assert property (rst_ni && s_axil_bvalid |-> have_addr && have_data)
