@@ -14,13 +14,13 @@ UNITS   := ram rot wram cnu sched csr ingest egress
 LINT_BUILDS := 128 32
 
 .PHONY: ci lint elab test unit-tests model-tests sw-check top-tests \
-        perf accuracy params formal synth pnr mutants clean
+        perf accuracy params formal coverage synth pnr mutants clean
 
 # =============================================================================
 # CI entry
 # =============================================================================
 
-ci: lint elab test formal
+ci: lint elab test formal coverage
 
 # =============================================================================
 # Lint
@@ -77,6 +77,12 @@ accuracy:
 
 formal:
 	$(MAKE) --no-print-directory -C $(ROOT)/dv/formal formal BUILD=$(BUILD)/formal
+
+coverage:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/coverage coverage BUILD=$(BUILD)/coverage JOBS=$(JOBS)
+
+mutants:
+	$(PYTHON) $(ROOT)/dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 # =============================================================================
 # Implementation (outside CI)

@@ -1,0 +1,343 @@
+.. ----------------------------------------------------------------------------
+.. test_plan.rst : Kinvara-LDPC features, tests and cover points
+.. ----------------------------------------------------------------------------
+
+=======================
+Kinvara-LDPC Test Plan
+=======================
+
+1. Verification
+===============
+
+Kinvara-LDPC is verified at two levels. Every unit has its own testbench in
+``dv/unit/<unit>``, which drives the unit's ports and compares its outputs with
+a reference written from the Kinvara-LDPC Interface Specification and
+Architecture. The top-level testbench ``kvr_tb`` in ``dv/tb`` runs case
+scripts against ``kvr_top``. Each script is written by
+``dv/model/make_case.py`` from the bit-exact Python model, so every expected
+register value, output beat and status beat comes from the model and never
+from the design. Protocol checks on the top-level ports run in every case.
+
+``make test`` runs the unit tests and the top-level CI case set.
+``make -C dv/coverage coverage`` runs the same tests on builds instrumented
+for coverage, merges the data and checks it against section 5.
+
+2. Tests
+========
+
+2.1 Unit tests
+--------------
+
+The following table lists the unit testbenches, their builds and what each one
+checks. Builds are named by the configuration fields they set.
+
+==========  ============================  ===============================================
+Unit        Builds and runs               Checks
+==========  ============================  ===============================================
+``ram``     Behavioral and macro tiling,  RAM wrappers, macro tiling in depth and width,
+            seeds 1 and 7                 clock gate glitch freedom
+``rot``     z128_a8, z32_a8, z256_a8,     Every shift of every legal Z, lanes at and
+            z128_a7, z128_a9              above Z unchanged
+``wram``    w4, w6, w8                    Weight streams in issue order, write banks,
+                                          host read-modify-write during decoding,
+                                          reset in a frame
+``cnu``     z128_a8_w6, z16_a7_w4,        V2C, two minima, weighting, APP update, layer
+            z32_a9_w8, z16_a9_w6, seeds   checks and flip reports against a sequential
+            1 to 3                        layered model, degrees 1 and 32, zero
+                                          weights, reset with traffic in flight
+``sched``   ZMax 128 and 32, 22 runs of   Edge fetch, scoreboard, layer slots, write
+            the scenarios random,         order, profile errors, early termination,
+            errors, et, share, perf,      copy and final pass against an expected read
+            perf_et and reset             sequence
+``csr``     z128_w6, z32_w4, z256_w8,     Register map, access types, VALID field
+            seeds 1 to 3                  checks, submission and in-use refusals,
+                                          interrupt, counters, same-cycle priorities,
+                                          release of reset, random traffic
+``ingest``  ZMax 128, 32 and 256, seeds   Unpacking, saturation, column assembly,
+            1 to 3                        short and long frames, no job, reset in a
+                                          frame
+``egress``  z128_a8, z32_a7, z256_a9,     Decision packing, ``tkeep``, BITS_CHANGED,
+            z64_a8, seeds 1 to 3          status beat, backpressure, reset while
+                                          sending
+==========  ============================  ===============================================
+
+2.2 Top-level cases
+-------------------
+
+The CI runs every named case of ``make_case.py`` at ZMax 128, AppWidth 8 and
+WeightWidth 6 with model seeds 1, 2 and 3. Each run takes its source gap and
+sink stall percentages in turn from the set (0, 0), (20, 20), (50, 0), (0, 50),
+(30, 70) and (10, 10), so a case meets several traffic patterns. The directed
+cases in ``dv/tests/cases`` run once each. The following table lists the
+cases.
+
+==========================  ===================================================
+Case                        Content
+==========================  ===================================================
+``smoke``                   One profile at Z = ZMax, four frames
+``frames_snr``              40 frames over five SNRs, trained and plain weights
+``test_edge_order``         Three generated 8 x 40 codes in recommended order
+``perf``                    Eight back-to-back frames of the throughput profile
+``test_raw_distance``       Two layers sharing a column, read last and written
+                            first to force scoreboard waits
+``test_worder``             Random read and write orders
+``test_weights_per_edge``   Wild and trained weights per edge and iteration
+``test_profile_switch``     Alternating Z and column count, 12 x 48 code
+``test_et_short_codes``     Codes of one and two layers that converge in the
+                            first iteration with early termination
+``test_degree_one``         A layer of one edge with small weights
+``test_share_all``          Consecutive layers sharing every column
+``test_z16_shifts``         Z = 16 with shifts 0 and 15
+``test_full_scale``         Channel LLRs at full scale
+``test_zero_weights``       Zero weights and offset 7 on some edges
+``test_caps``               Caps 1 and 32, refused caps 0 and 33
+``test_eight_profiles``     Eight profiles of different Z
+``test_eight_profiles_et``  Eight profiles back to back, early termination on,
+                            off and mixed
+``test_profile_errors``     One malformed profile of each kind, each followed
+                            by a good job
+``test_length_errors``      Early and missing ``s_axis_tlast``, a drop with no
+                            job waiting
+``test_regs_descriptor``    VALID field checks, one bad field at a time
+``test_regs``               Reset values, access types, unmapped addresses,
+                            submission refusals, full queue, in-use refusals,
+                            interrupt, counter clear
+``test_reload_refused``     In-use refusals under a held output, reload of
+                            another profile while decoding
+``test_reset``              Reset during input, during decoding and during
+                            output under a held sink
+``test_strobes``            Write strobes and address bits 1 and 0 ignored
+``test_same_cycle``         A write and a read presented together
+``test_reset_cut``          Reset inside a bus transaction, an input frame and
+                            an output frame
+``test_races``              Retirement against counter clear, interrupt clear
+                            and a submission to a full queue
+``test_status``             STATUS bits through ingest, output and a dropped
+                            tail
+``test_shared_ranges``      Profiles naming overlapping edge ranges
+``test_random``             Random profiles, orders, weights, caps and SNRs
+``regs_access``             Directed register access script
+==========================  ===================================================
+
+3. Features
+===========
+
+The following table maps each feature of the Interface Specification to the
+tests that exercise it and to the cover points of section 4 that show it was
+reached. The section column refers to the Interface Specification.
+
+=============================  =======  ==========  ==========================  =====================================
+Feature                        Section  Units       Top-level cases             Cover points
+=============================  =======  ==========  ==========================  =====================================
+Register map and access types  5.1 to   csr         ``test_regs``,              ``cov_unmapped_read``,
+                               5.3,                 ``test_strobes``,           ``cov_unmapped_write``,
+                               5.10                 ``test_status``,            ``cov_counter_clear``
+                                                    ``regs_access``
+AXI4-Lite handshakes           5.10     csr         All                         ``cov_aw_before_w``,
+                                                                                ``cov_w_before_aw``,
+                                                                                ``cov_aw_w_together``,
+                                                                                ``cov_b_backpressure``,
+                                                                                ``cov_r_backpressure``
+Profile load and VALID checks  4.1,     csr         ``test_regs_descriptor``    ``cov_valid_refused_fields``
+                               5.7
+Job submission and refusals    5.4      csr         ``test_regs``,              ``cov_queue_full``,
+                                                    ``test_caps``               ``cov_submit_refused_full``,
+                                                                                ``cov_submit_refused_invalid``,
+                                                                                ``cov_submit_refused_cap_zero``,
+                                                                                ``cov_submit_refused_cap_high``
+In-use refusals and reload     4.1,     csr, wram   ``test_regs``,              ``cov_write_refused_descriptor``,
+                               5.10,                ``test_reload_refused``     ``cov_write_refused_edge``,
+                               11                                               ``cov_write_refused_weight``,
+                                                                                ``cov_reload_while_decoding``,
+                                                                                ``cov_edge_write_while_decoding``
+Frame input and assignment     4.2,     ingest      All                         ``cov_input_backpressure``
+                               6.1
+Layer update arithmetic        8.1,     cnu, rot    ``frames_snr``,             ``cov_app_saturate_high``,
+                               8.2                  ``test_full_scale``,        ``cov_app_saturate_low``
+                                                    ``test_zero_weights``,
+                                                    ``test_weights_per_edge``
+Scoreboard and edge order      7.2,     sched       ``test_raw_distance``,      ``cov_sb_read_stall``,
+                               7.3                  ``test_worder``,            ``cov_sb_pass_on_write``,
+                                                    ``test_share_all``,         ``cov_slot_stall``,
+                                                    ``test_edge_order``         ``cov_wback_finalize_wait``
+Cap and early termination      8.3      sched, cnu  ``test_caps``,              ``cov_status_early_stop``,
+                                                    ``test_et_short_codes``,    ``cov_early_stop_short_code``,
+                                                    ``test_eight_profiles_et``
+                                                                                ``cov_et_decode_end``,
+                                                                                ``cov_et_read_block``,
+                                                                                ``cov_wback_verdict_wait``,
+                                                                                ``cov_status_converged_without_et``,
+                                                                                ``cov_status_cap_unconverged``,
+                                                                                ``cov_status_one_iteration``,
+                                                                                ``cov_status_max_iterations``
+Results and status beat        6.2,     egress      All                         ``cov_partial_data_beat``,
+                               6.3,                                             ``cov_copy_waits_final_pass``
+                               8.4
+Output backpressure            4.2,     egress      ``test_reload_refused``,    ``cov_output_backpressure``,
+                               9.1                  all with a sink stall       ``cov_status_backpressure``,
+                                                                                ``cov_output_long_stall``
+Length errors                  9.2      ingest      ``test_length_errors``      ``cov_length_short``,
+                                                                                ``cov_length_short_first_beat``,
+                                                                                ``cov_length_long``,
+                                                                                ``cov_drop_without_job``,
+                                                                                ``cov_status_length_error``
+Profile errors of each kind    9.3      sched       ``test_profile_errors``     ``cov_perr_column``,
+                                                                                ``cov_perr_shift``,
+                                                                                ``cov_perr_degree_limit``,
+                                                                                ``cov_perr_missing_last``,
+                                                                                ``cov_perr_write_order``,
+                                                                                ``cov_sb_repeated_column``,
+                                                                                ``cov_perr_layer_count``,
+                                                                                ``cov_status_profile_error``
+Interrupt and counters         4.3,     csr         ``test_regs``,              ``cov_irq_raised``,
+                               5.5,                 ``test_reset``              ``cov_irq_cleared``
+                               5.6
+Reset in operation             10       all         ``test_reset``,             ``cov_reset_mid_frame``,
+                                                    ``test_reset_cut``          ``cov_reset_frame_held``,
+                                                                                ``cov_reset_output_pending``,
+                                                                                ``cov_reset_mid_write``
+Concurrent requests            11       csr         ``test_same_cycle``,        ``cov_read_write_together``,
+                                                    ``test_races``,             ``cov_reload_while_decoding``
+                                                    ``test_shared_ranges``
+Lifting sizes and profiles     1, 3     rot, cnu    ``test_z16_shifts``,        ``cov_job_z_min``,
+                                                    ``test_eight_profiles``,    ``cov_job_z_max``,
+                                                    ``test_profile_switch``     ``cov_job_largest_code``,
+                                                                                ``cov_eight_profiles_used``
+Build parameters               3        all         ``make params``, outside    None, builds of section 2.1
+                                                    the CI
+=============================  =======  ==========  ==========================  =====================================
+
+4. Cover points
+===============
+
+4.1 Port cover points
+---------------------
+
+The port cover points are ``cover property`` statements in
+``dv/coverage/kvr_cover.sv``, which is bound to ``kvr_top`` in the coverage
+build only. They look at the top-level ports and at a port-level shadow of the
+profile descriptors, the job queue and the input frame, which the module
+rebuilds from the transfers it sees. The following table gives the event that
+each one counts.
+
+====================================  ===========================================================
+Cover point                           Event
+====================================  ===========================================================
+``cov_aw_before_w``                   A write address arrives before its data
+``cov_w_before_aw``                   Write data arrive before their address
+``cov_aw_w_together``                 Address and data of a write arrive in one cycle
+``cov_read_write_together``           A read and a write presented in one cycle
+``cov_b_backpressure``                BVALID held while BREADY is low
+``cov_r_backpressure``                RVALID held while RREADY is low
+``cov_unmapped_read``                 A read answered with SLVERR
+``cov_unmapped_write``                A write to an unmapped address answered with SLVERR
+``cov_counter_clear``                 An accepted write of 1 to CTRL.CNT_CLEAR
+``cov_queue_full``                    Eight jobs queued
+``cov_submit_refused_full``           A refused submission whose only fault is a full queue
+``cov_submit_refused_invalid``        A refused submission whose only fault is a profile
+                                      with VALID 0
+``cov_submit_refused_cap_zero``       A refused submission whose only fault is CAP 0
+``cov_submit_refused_cap_high``       A refused submission whose only fault is CAP above 32
+``cov_eight_profiles_used``           Jobs accepted on all eight profiles since reset
+``cov_job_z_min``                     A job accepted on a profile with Z = 16
+``cov_job_z_max``                     A job accepted on a profile with Z = ZMax
+``cov_job_largest_code``              A job accepted on a profile of 12 layers and 48 columns
+``cov_valid_refused_fields``          A refused setting of VALID on a profile not in use
+``cov_write_refused_descriptor``      A refused descriptor write to a profile in use
+``cov_write_refused_edge``            A refused edge table write
+``cov_write_refused_weight``          A refused weight write
+``cov_reload_while_decoding``         An accepted descriptor write while jobs are queued
+``cov_edge_write_while_decoding``     An accepted edge or weight write while jobs are queued
+``cov_input_backpressure``            ``s_axis_tready`` low under a waiting beat while a job
+                                      waits for its frame
+``cov_length_short``                  ``s_axis_tlast`` before the frame length, after the
+                                      first beat
+``cov_length_short_first_beat``       ``s_axis_tlast`` on the first beat of a longer frame
+``cov_length_long``                   No ``s_axis_tlast`` on the frame's last beat
+``cov_drop_without_job``              A dropped tail beat accepted while no job waits
+``cov_output_backpressure``           A data beat held while ``m_axis_tready`` is low
+``cov_status_backpressure``           A status beat held while ``m_axis_tready`` is low
+``cov_output_long_stall``             ``m_axis_tready`` low for 1,000 cycles under a valid beat
+``cov_partial_data_beat``             A last data beat with ``tkeep`` below 0xFF
+``cov_status_early_stop``             A status beat of an ET_EN job, converged, with
+                                      ITERATIONS below CAP
+``cov_early_stop_short_code``         The same on a profile of one or two layers
+``cov_status_converged_without_et``   A converged status beat of a job without ET_EN
+``cov_status_cap_unconverged``        A status beat with ITERATIONS = CAP and CONVERGED 0
+``cov_status_one_iteration``          A status beat of a job with CAP 1
+``cov_status_max_iterations``         A status beat with ITERATIONS 32
+``cov_status_length_error``           A status beat with LENGTH_ERR set
+``cov_status_profile_error``          A status beat with PROFILE_ERR set
+``cov_irq_raised``                    ``irq_o`` rises
+``cov_irq_cleared``                   ``irq_o`` falls outside reset
+``cov_reset_mid_frame``               Reset asserted while an input frame is partly received
+``cov_reset_frame_held``              Reset asserted while a received frame has not produced
+                                      its result
+``cov_reset_output_pending``          Reset asserted while ``m_axis_tvalid`` is high
+``cov_reset_mid_write``               Reset asserted after the address or data of a write
+                                      and before its response
+====================================  ===========================================================
+
+4.2 RTL coverage points
+-----------------------
+
+Events inside the scheduler and the lanes are not visible at the ports. They
+are read from the expression coverage of the top-level build, where each point
+counts the cycles in which a named combination of terms decides an
+expression. Points on a continuous assignment count every cycle in which the
+combination holds, including cycles without a valid entry, so they show that a
+condition arose but not that it mattered. The unit tests check the timing of
+these events exactly. ``dv/coverage/cover_points.txt`` gives the file and the
+expression of each one. The following table gives the events.
+
+==============================  ================================================================
+Cover point                     Event
+==============================  ================================================================
+``cov_sb_read_stall``           The next read waits on a column pending for another layer slot
+``cov_sb_pass_on_write``        A read of a column passes in the cycle of its write-back
+``cov_slot_stall``              A first read of a layer waits for a free layer slot
+``cov_sb_repeated_column``      A column read twice in one layer, which reads without stalling
+``cov_wback_finalize_wait``     A write-back waits for the finalize of its layer
+``cov_wback_verdict_wait``      A write-back of iteration t+1 waits for the verdict of t
+``cov_et_read_block``           A layer of iteration t+2 waits for the verdict of t
+``cov_et_decode_end``           Decoding ends on a converged verdict with early termination,
+                                discarding the layers in flight
+``cov_perr_column``             An edge entry with COL >= COLS
+``cov_perr_shift``              An edge entry with SHIFT >= Z
+``cov_perr_degree_limit``       A layer that reaches 32 entries
+``cov_perr_missing_last``       A layer ended by the range or the degree limit, not by LAST
+``cov_perr_layer_count``        A layer count that differs from LAYERS
+``cov_perr_write_order``        A layer whose WORDER values are not a permutation
+``cov_copy_waits_final_pass``   The copy of a new frame waits for the final pass of the
+                                previous one
+``cov_app_saturate_high``       An APP update saturates at the positive limit
+``cov_app_saturate_low``        An APP update saturates at the negative limit
+==============================  ================================================================
+
+5. Coverage
+===========
+
+Every unit testbench and the top-level testbench are built with Verilator line
+and user coverage (``--coverage-line``, ``--coverage-user``) from their own
+source lists, and the top-level build adds ``--coverage-expr`` for section 4.2.
+Testbench code is not instrumented. Each run writes its own data file, and
+``verilator_coverage`` merges them. Figures count the RTL in ``rtl/`` only and
+take the union over all builds and instances.
+
+A line is covered when the block that holds it ran. A branch is one arm of an
+``if``, ``case`` or conditional operator. Continuous assignments carry no line
+point, so their conditions are tracked by the expression points of section
+4.2 only.
+
+Code is left out of the figures only through ``dv/coverage/exclusions.txt``,
+where every row gives the file, the lines or a pattern and a written reason.
+The report lists every exclusion. The coverage target is met when all of the
+following hold:
+
+* Every build and every run of the unit and top-level tests passes.
+* At least 90% of the RTL's lines and at least 90% of its branches are
+  covered.
+* Every cover point of section 4 is hit at least once.
+
+A missing data file, an unreadable line of the data or of the exclusion list,
+or an exclusion that matches no line counts as a failure.
