@@ -53,6 +53,15 @@ module kvr_csr
 
   localparam logic [FillWidth-1:0] FillFull = FillWidth'(Depth);
 
+  // Status counters in register order
+  localparam int unsigned NumCounters  = 6;
+  localparam int unsigned CntDone      = 0;
+  localparam int unsigned CntConv      = 1;
+  localparam int unsigned CntWrRefuse  = 2;
+  localparam int unsigned CntSubRefuse = 3;
+  localparam int unsigned CntLenErr    = 4;
+  localparam int unsigned CntProfErr   = 5;
+
   // Register word indices below 0x40
   localparam logic [3:0] WordId           = 4'(RegId >> 2);
   localparam logic [3:0] WordCap          = 4'(RegCap >> 2);
@@ -147,7 +156,7 @@ module kvr_csr
   logic           [   FillWidth-1:0] count_q;
   logic           [   FillWidth-1:0] unsent_q;
 
-  logic           [AxiDataWidth-1:0] cnt_q        [          6];
+  logic           [AxiDataWidth-1:0] cnt_q        [NumCounters];
   logic           [     IrqBits-1:0] irq_status_q;
   logic           [     IrqBits-1:0] irq_enable_q;
   logic                              irq_q;
@@ -258,10 +267,10 @@ module kvr_csr
         && (range_end <= EndWidth'(Cfg.MaxEdges));
   end
 
-  assign submit_job.tag = wdata_q[15:0];
+  assign submit_job.tag     = wdata_q[15:0];
   assign submit_job.profile = wdata_q[18:16];
-  assign submit_job.et_en = wdata_q[19];
-  assign submit_job.cap = wdata_q[25:20];
+  assign submit_job.et_en   = wdata_q[19];
+  assign submit_job.cap     = wdata_q[25:20];
 
   assign decode_submit_ok = (count_q != FillFull)
       && prof_q[submit_job.profile].valid
@@ -316,12 +325,12 @@ module kvr_csr
       end
       WordIrqStatus:    reg_rdata[IrqBits-1:0] = irq_status_q;
       WordIrqEnable:    reg_rdata[IrqBits-1:0] = irq_enable_q;
-      WordCntDone:      reg_rdata = cnt_q[0];
-      WordCntConv:      reg_rdata = cnt_q[1];
-      WordCntWrRefuse:  reg_rdata = cnt_q[2];
-      WordCntSubRefuse: reg_rdata = cnt_q[3];
-      WordCntLenErr:    reg_rdata = cnt_q[4];
-      WordCntProfErr:   reg_rdata = cnt_q[5];
+      WordCntDone:      reg_rdata = cnt_q[CntDone];
+      WordCntConv:      reg_rdata = cnt_q[CntConv];
+      WordCntWrRefuse:  reg_rdata = cnt_q[CntWrRefuse];
+      WordCntSubRefuse: reg_rdata = cnt_q[CntSubRefuse];
+      WordCntLenErr:    reg_rdata = cnt_q[CntLenErr];
+      WordCntProfErr:   reg_rdata = cnt_q[CntProfErr];
       default:          reg_rdata = '0;
     endcase
   end
@@ -367,16 +376,16 @@ module kvr_csr
   logic ram_start;
   logic ram_done;
 
-  assign exec_write = (state_q == StExec) && is_write_q;
-  assign exec_reg_write = exec_write && (region_q == RegionReg);
+  assign exec_write      = (state_q == StExec) && is_write_q;
+  assign exec_reg_write  = exec_write && (region_q == RegionReg);
   assign exec_prof_write = exec_write && (region_q == RegionProf) && !locked_q;
 
-  assign submit_accept = exec_reg_write && (word_q == WordJobSubmit) && submit_ok_q;
-  assign submit_refuse = exec_reg_write && (word_q == WordJobSubmit) && !submit_ok_q;
+  assign submit_accept  = exec_reg_write && (word_q == WordJobSubmit) && submit_ok_q;
+  assign submit_refuse  = exec_reg_write && (word_q == WordJobSubmit) && !submit_ok_q;
   assign counters_clear = exec_reg_write && (word_q == WordCtrl) && wdata_q[0];
-  assign irq_clear = (exec_reg_write && (word_q == WordIrqStatus)) ? wdata_q[IrqBits-1:0] : '0;
+  assign irq_clear      = (exec_reg_write && (word_q == WordIrqStatus)) ? wdata_q[IrqBits-1:0] : '0;
 
-  // Refused writes: locked region, or a set-valid that fails its checks
+  // Refused writes to a locked region or a failing set-valid
   always_comb begin
     write_refuse = 1'b0;
     if (exec_write && (region_q inside {RegionProf, RegionEdge, RegionWeight}) && locked_q) begin
@@ -617,23 +626,23 @@ module kvr_csr
   // Counters and interrupt
   // ===========================================================================
 
-  logic [5:0] cnt_inc;
-  logic [IrqBits-1:0] irq_set;
-  logic [IrqBits-1:0] irq_status_d;
-  logic [IrqBits-1:0] irq_enable_d;
+  logic [NumCounters-1:0] cnt_inc;
+  logic [    IrqBits-1:0] irq_set;
+  logic [    IrqBits-1:0] irq_status_d;
+  logic [    IrqBits-1:0] irq_enable_d;
 
-  assign cnt_inc[0] = job_retire;
-  assign cnt_inc[1] = job_retire && retire_i.result.converged;
-  assign cnt_inc[2] = write_refuse;
-  assign cnt_inc[3] = submit_refuse;
-  assign cnt_inc[4] = job_retire && retire_i.result.len_err;
-  assign cnt_inc[5] = job_retire && retire_i.result.prof_err;
+  assign cnt_inc[CntDone]      = job_retire;
+  assign cnt_inc[CntConv]      = job_retire && retire_i.result.converged;
+  assign cnt_inc[CntWrRefuse]  = write_refuse;
+  assign cnt_inc[CntSubRefuse] = submit_refuse;
+  assign cnt_inc[CntLenErr]    = job_retire && retire_i.result.len_err;
+  assign cnt_inc[CntProfErr]   = job_retire && retire_i.result.prof_err;
 
-  assign irq_set[IrqJobDone] = cnt_inc[0];
-  assign irq_set[IrqSubmitRefuse] = cnt_inc[3];
-  assign irq_set[IrqWriteRefuse] = cnt_inc[2];
-  assign irq_set[IrqLengthErr] = cnt_inc[4];
-  assign irq_set[IrqProfileErr] = cnt_inc[5];
+  assign irq_set[IrqJobDone]      = cnt_inc[CntDone];
+  assign irq_set[IrqSubmitRefuse] = cnt_inc[CntSubRefuse];
+  assign irq_set[IrqWriteRefuse]  = cnt_inc[CntWrRefuse];
+  assign irq_set[IrqLengthErr]    = cnt_inc[CntLenErr];
+  assign irq_set[IrqProfileErr]   = cnt_inc[CntProfErr];
 
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
   assign irq_enable_d = (exec_reg_write && (word_q == WordIrqEnable))
@@ -641,14 +650,14 @@ module kvr_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < 6; i++) begin
+      for (int i = 0; i < NumCounters; i++) begin
         cnt_q[i] <= '0;
       end
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      for (int i = 0; i < 6; i++) begin
+      for (int i = 0; i < NumCounters; i++) begin
         if (counters_clear) begin
           cnt_q[i] <= '0;
         end else if (cnt_inc[i]) begin

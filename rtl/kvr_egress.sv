@@ -262,14 +262,17 @@ module kvr_egress
   logic                     out_last_q;
   logic                     out_valid_q;
 
-  assign out_free = !out_valid_q || m_axis_tready_i;
+  assign out_free   = !out_valid_q || m_axis_tready_i;
   assign all_loaded = loaded_q == job_q.prof.info_cols;
   assign emit_data   = (state_q == StSend) && !fetched_q && out_free
       && ((fill_q >= FillWidth'(BeatBytes)) || (all_loaded && fill_q != '0));
-  assign last_data = all_loaded && (fill_q <= FillWidth'(BeatBytes));
+  assign last_data   = all_loaded && (fill_q <= FillWidth'(BeatBytes));
   assign emit_status = (state_q == StStatus) && out_free && count_done_q;
   assign status_fire = out_valid_q && m_axis_tready_i && out_last_q;
 
+  // A column is loaded only while less than one beat waits, so the load
+  // shift stays below eight bytes. The read is issued one cycle ahead from
+  // the next fill level, and the load then takes the RAM output directly.
   always_comb begin
     gear_d = gear_q;
     fill_d = fill_q;
@@ -287,12 +290,22 @@ module kvr_egress
 
   always_ff @(posedge clk_i) begin
     if (state_q == StCollect) begin
-      gear_q      <= '0;
+      gear_q <= '0;
+    end else begin
+      gear_q <= gear_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q      <= '0;
+      loaded_q    <= '0;
+      fetch_col_q <= '0;
+    end else if (state_q == StCollect) begin
       fill_q      <= '0;
       loaded_q    <= '0;
       fetch_col_q <= '0;
     end else begin
-      gear_q <= gear_d;
       fill_q <= fill_d;
       if (fetched_q) begin
         loaded_q <= loaded_q + 1'b1;

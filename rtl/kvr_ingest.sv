@@ -319,8 +319,8 @@ module kvr_ingest
     chan_sel_q <= chan_rd_i.slot[0];
   end
 
-  assign copy_data_o     = slot_rdata[copy_sel_q];
-  assign chan_data_o     = slot_rdata[chan_sel_q];
+  assign copy_data_o = slot_rdata[copy_sel_q];
+  assign chan_data_o = slot_rdata[chan_sel_q];
 
   // ===========================================================================
   // Outputs

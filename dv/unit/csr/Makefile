@@ -1,0 +1,64 @@
+# -----------------------------------------------------------------------------
+# Makefile : kvr_csr unit testbench
+# -----------------------------------------------------------------------------
+
+ROOT  := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/csr
+SEEDS ?= 1 2 3
+JOBS  ?= $(shell nproc)
+
+# Builds as ZMax:WeightWidth
+CONFIGS := 128:6 32:4 256:8
+
+VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(JOBS) \
+  --x-assign unique --x-initial unique -O2 \
+  -I$(ROOT)/rtl --top-module tb_kvr_csr
+
+SOURCES := tb.vlt $(ROOT)/rtl/kvr_pkg.sv $(ROOT)/rtl/kvr_csr.sv tb_kvr_csr.sv
+
+.PHONY: test clean
+
+# =============================================================================
+# Build and run every configuration
+# =============================================================================
+
+# A build that fails or a run without a summary line counts as one failure.
+# Every configuration runs on each of the fixed seeds.
+test:
+	@mkdir -p $(BUILD)
+	@passed=0; failed=0; \
+	for config in $(CONFIGS); do \
+	  zmax=$${config%%:*}; width=$${config##*:}; \
+	  dir=$(BUILD)/z$${zmax}_w$${width}; \
+	  mkdir -p $$dir; \
+	  if verilator $(VERILATOR_FLAGS) -Mdir $$dir -o tb \
+	      +define+KVR_ZMAX=$$zmax +define+KVR_WEIGHT_WIDTH=$$width \
+	      $(SOURCES) > $$dir/build.log 2>&1; then \
+	    for seed in $(SEEDS); do \
+	      log=$$dir/run_s$$seed.log; \
+	      $$dir/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	        > $$log 2>&1; \
+	      line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	      if [ -n "$$line" ]; then \
+	        echo "ZMax $$zmax WeightWidth $$width seed $$seed: $$line"; \
+	        passed=$$((passed + $${line%% passed*})); \
+	        run_failed=$${line##*, }; failed=$$((failed + $${run_failed%% failed})); \
+	        if grep -qE 'Assertion failed|%Error' $$log; then \
+	          echo "ZMax $$zmax WeightWidth $$width seed $$seed: assertion or runtime error"; \
+	          failed=$$((failed + 1)); \
+	        fi; \
+	      else \
+	        echo "ZMax $$zmax WeightWidth $$width seed $$seed: no result, see $$log"; \
+	        failed=$$((failed + 1)); \
+	      fi; \
+	    done; \
+	  else \
+	    echo "ZMax $$zmax WeightWidth $$width: build failed, see $$dir/build.log"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+clean:
+	rm -rf $(BUILD)
