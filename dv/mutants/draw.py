@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# draw.py : draw mutant lines and write the mutant table
+# -----------------------------------------------------------------------------
+"""Draws RTL lines with shuf and picks one fault per line.
+
+Run once; later draws only append rows (--add N). The table is mutants.tsv
+beside this script: id, unit, file, line, old text, new text, test.
+"""
+
+import argparse
+import pathlib
+import re
+import subprocess
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TABLE = HERE / "mutants.tsv"
+
+CONTROL = ("kvr_sched", "kvr_csr", "kvr_ingest", "kvr_egress", "kvr_wram")
+DATAPATH = ("kvr_cnu", "kvr_rot")
+
+# Fixed operator list, tried in order starting at a per-row offset
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", "<"),
+    (" < ", " <= "),
+    (">=", ">"),
+    (" > ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " ~^ "),
+    ("~", ""),
+    ("!", ""),
+]
+
+# Single-character operators must not match inside two-character ones
+GUARDS = {"~": re.compile(r"~(?![\^&|])"), "!": re.compile(r"!(?!=)")}
+
+SKIP = re.compile(r"^\s*(//|`|input|output|import|parameter|localparam|typedef|module|endmodule|"
+                  r"logic|assert|cover|assume|else\s+\$|\$|a_|c_)")
+
+
+def unit_of(name):
+    for prefix in CONTROL + DATAPATH:
+        if name.startswith(prefix):
+            return prefix[4:]
+    return None
+
+
+def candidates(prefixes):
+    rows = []
+    for path in sorted((ROOT / "rtl").glob("kvr_*.sv")):
+        if not path.name.startswith(prefixes):
+            continue
+        in_checks = False
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if text.startswith("`ifndef SYNTHESIS"):
+                in_checks = True
+            elif text.startswith("`endif"):
+                in_checks = False
+            code = text.split("//")[0]
+            if in_checks or SKIP.match(code) or not code.strip():
+                continue
+            # Nonblocking assignments are not relational operators
+            probe = code.replace("<=", "\0") if re.search(r"^\s*\w[\w\[\]\.:]*\s*<=", code) else code
+            if any(old in probe for old, _ in OPERATORS):
+                rows.append((path.name, number, text))
+    return rows
+
+
+def mutate(text, start):
+    code = text.split("//")[0]
+    nba = re.match(r"^(\s*\w[\w\[\]\.: +\-]*\s*<=)(.*)$", code)
+    head, body = (nba.group(1), nba.group(2)) if nba else ("", code)
+    for step in range(len(OPERATORS)):
+        old, new = OPERATORS[(start + step) % len(OPERATORS)]
+        guard = GUARDS.get(old)
+        if guard is not None:
+            if guard.search(body):
+                return head + guard.sub(new, body, count=1) + text[len(code):]
+        elif old in body:
+            return head + body.replace(old, new, 1) + text[len(code):]
+    return None
+
+
+def shuf(lines, count, seed):
+    source = HERE / ".shuf_source"
+    source.write_bytes((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input="\n".join(lines), capture_output=True, text=True, check=True)
+    source.unlink()
+    return out.stdout.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--control", type=int, default=15)
+    parser.add_argument("--datapath", type=int, default=15)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--add", action="store_true", help="append to an existing table")
+    args = parser.parse_args()
+
+    if TABLE.exists() and not args.add:
+        raise SystemExit("mutants.tsv exists; rows are only added (--add)")
+
+    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
+    next_id = len(existing[1:]) + 1 if existing else 1
+    out = existing or ["id\tunit\tfile\tline\told\tnew\ttest"]
+
+    for prefixes, count in ((CONTROL, args.control), (DATAPATH, args.datapath)):
+        pool = candidates(prefixes)
+        keys = [f"{name}:{number}" for name, number, _ in pool]
+        picked = shuf(keys, count, args.seed + next_id)
+        lookup = {f"{name}:{number}": (name, number, text) for name, number, text in pool}
+        for key in picked:
+            name, number, text = lookup[key]
+            new = mutate(text, next_id)
+            if new is None or new == text:
+                continue
+            unit = unit_of(name)
+            out.append("\t".join([str(next_id), unit, name, str(number), text.strip(),
+                                  new.strip(), f"unit/{unit}"]))
+            next_id += 1
+
+    TABLE.write_text("\n".join(out) + "\n")
+    print(f"{next_id - 1} rows in {TABLE.name}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# run.py : apply each mutant to a copy and run its test
+# -----------------------------------------------------------------------------
+"""Runs the rows of mutants.tsv, each on its own copy of the tree.
+
+A row is killed when its test fails. A mutant that does not build, or a test
+that runs past the wall-clock limit, is not a kill. Rows listed in
+waivers.tsv with a reason are reported but do not fail the run.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TABLE = HERE / "mutants.tsv"
+WAIVERS = HERE / "waivers.tsv"
+COPY = ["rtl", "dv", "sw", "syn", "Makefile"]
+
+
+def load(path):
+    if not path.exists():
+        return []
+    lines = path.read_text().splitlines()
+    head = lines[0].split("\t")
+    return [dict(zip(head, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def run_row(row, build, limit):
+    work = build / f"m{int(row['id']):02d}"
+    shutil.rmtree(work, ignore_errors=True)
+    src = work / "src"
+    src.mkdir(parents=True)
+    for name in COPY:
+        item = ROOT / name
+        if item.is_dir():
+            shutil.copytree(item, src / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(item, src / name)
+
+    path = src / "rtl" / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-F",
+                           str(src / "rtl" / "kvr_top.f"), "--top-module", "kvr_top"],
+                          capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "does not build", lint.stderr[-2000:]
+
+    kind, name = row["test"].split("/", 1)
+    if kind == "unit":
+        command = ["make", "-C", str(src / "dv" / "unit" / name), "test", f"BUILD={work / 'build'}"]
+    else:
+        command = ["make", "-C", str(src / "dv" / "tb"), "test", f"CASES={name}",
+                   f"BUILD={work / 'build'}"]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
+    except subprocess.TimeoutExpired:
+        return row, "timed out", ""
+    log = result.stdout[-3000:] + result.stderr[-2000:]
+    return row, ("killed" if result.returncode != 0 else "survived"), log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--units", default="", help="comma-separated units to run")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per row")
+    args = parser.parse_args()
+
+    rows = load(TABLE)
+    if not rows:
+        raise SystemExit("mutants.tsv is missing or empty")
+    units = [u for u in args.units.split(",") if u]
+    if units:
+        rows = [r for r in rows if r["unit"] in units]
+    waived = {w["id"]: w["reason"] for w in load(WAIVERS)}
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, verdict, log in pool.map(lambda r: run_row(r, build, args.limit), rows):
+            note = ""
+            if verdict != "killed":
+                if row["id"] in waived:
+                    note = f" (waived: {waived[row['id']]})"
+                else:
+                    failed += 1
+                    (build / f"m{int(row['id']):02d}.log").write_text(log)
+            print(f"{row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']:<5} {verdict}{note}")
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    raise SystemExit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
