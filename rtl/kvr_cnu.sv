@@ -92,9 +92,9 @@ module kvr_cnu #(
 
   localparam int unsigned ReadStages = 5;
 
-  logic     [  ReadStages:1] rd_valid_q;
-  rd_meta_t                  rd_meta_q  [ReadStages:1];
-  logic     [ReadStages-1:1] rd_iter0_q;
+  logic     [ReadStages:1] rd_valid_q;
+  rd_meta_t                rd_meta_q  [ReadStages:1];
+  logic     [         3:1] rd_iter0_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,7 +118,7 @@ module kvr_cnu #(
     for (int s = 2; s <= ReadStages; s++) begin
       rd_meta_q[s] <= rd_meta_q[s-1];
     end
-    rd_iter0_q <= {rd_iter0_q[ReadStages-2:1], rd_edge_i.iter0};
+    rd_iter0_q <= {rd_iter0_q[2:1], rd_edge_i.iter0};
   end
 
   // Edge of R5 and the finalize cycle after its layer's last edge
@@ -192,7 +192,8 @@ module kvr_cnu #(
   logic                       wr3_valid_q;
   wr_meta_t                   wr1_meta_q;
   wr_meta_t                   wr2_meta_q;
-  wr_meta_t                   wr3_meta_q;
+  logic                       wr3_last_q;
+  logic      [ SlotWidth-1:0] wr3_slot_q;
   logic      [    ZWidth-1:0] wr1_z_q;
   logic      [    Groups-1:0] wr2_mask_q;
   logic      [  ColWidth-1:0] wr3_col_q;
@@ -227,7 +228,8 @@ module kvr_cnu #(
     wr1_z_q <= wr_step_i.z;
     wr2_meta_q <= wr1_meta_q;
     wr2_mask_q <= group_mask(wr1_z_q);
-    wr3_meta_q <= wr2_meta_q;
+    wr3_last_q <= wr2_meta_q.last;
+    wr3_slot_q <= wr2_meta_q.slot;
     wr3_col_q <= buf_rdata.col;
     wr3_shift_q <= buf_rdata.shift;
   end
@@ -274,7 +276,9 @@ module kvr_cnu #(
 
   assign buf_wdata = '{col: acc_meta.col, shift: acc_meta.shift, lanes: v2c};
 
-  // C2V sign per layer and read position
+  // C2V sign per layer and read position. It is written in W2, which is at
+  // least four cycles ahead of the next read of the entry, because that read
+  // waits for the column's APP write in W3.
   kvr_ram_1r1w #(
       .Depth(SignDepth),
       .Width(Lanes)
@@ -283,8 +287,8 @@ module kvr_cnu #(
       .re_i   (sign_re),
       .raddr_i(SignAddrWidth'({rd_meta_q[3].layer, rd_meta_q[3].pos})),
       .rdata_o(sign_rdata),
-      .we_i   (wr3_valid_q),
-      .waddr_i(SignAddrWidth'({wr3_meta_q.layer, wr3_meta_q.pos})),
+      .we_i   (wr2_valid_q),
+      .waddr_i(SignAddrWidth'({wr2_meta_q.layer, wr2_meta_q.pos})),
       .wdata_i(sign_wdata)
   );
 
@@ -361,7 +365,6 @@ module kvr_cnu #(
       .rd_neg_i   (rd_neg_q),
       .rd_bias_i  (rd_bias_q),
       .rd_sign_i  (sign_rdata),
-      .rd_iter0_i (rd_iter0_q[4]),
       .app_i      (app_i),
       .acc_first_i(acc_meta.first),
       .acc_pos_i  (acc_meta.pos),
@@ -387,8 +390,8 @@ module kvr_cnu #(
   always_comb begin
     wb_o       = '0;
     wb_o.valid = wr3_valid_q;
-    wb_o.slot  = wr3_meta_q.slot;
-    wb_o.last  = wr3_meta_q.last;
+    wb_o.slot  = wr3_slot_q;
+    wb_o.last  = wr3_last_q;
     wb_o.col   = wr3_col_q;
     wb_o.shift = wr3_shift_q;
     wb_o.data  = app_new;
@@ -431,8 +434,8 @@ module kvr_cnu #(
     chk1_slot_q <= fin_slot_q;
     chk_slot_q  <= chk1_slot_q;
     chk_ok_q    <= ~|chk_group_q;
-    flip_slot_q <= wr3_meta_q.slot;
-    flip_last_q <= wr3_meta_q.last;
+    flip_slot_q <= wr3_slot_q;
+    flip_last_q <= wr3_last_q;
     flip_any_q  <= |flip_group_q;
   end
 

@@ -22,7 +22,6 @@ module kvr_cnu_lanes #(
     input  logic [   Terms-1:0]               rd_neg_i,
     input  logic [SumWidth-1:0]               rd_bias_i,
     input  logic [   Lanes-1:0]               rd_sign_i,
-    input  logic                              rd_iter0_i,
     input  logic [   Lanes-1:0][AppWidth-1:0] app_i,
     input  logic                              acc_first_i,
     input  logic [PosWidth-1:0]               acc_pos_i,
@@ -69,19 +68,40 @@ module kvr_cnu_lanes #(
 
   // Weighted C2V magnitude of one lane, clamped to 0..31. The sum wraps
   // modulo 2^SumWidth, which is exact because the true value fits, and its
-  // sign bit marks a result below zero.
+  // sign bit marks a result below zero. The terms go through a carry-save
+  // chain and one ripple adder, written out bit by bit, so synthesis does not
+  // map a parallel-prefix adder per term. The chain fits the stage at 320 MHz.
   function automatic logic [MagWidth-1:0] weigh(
       input rec_t rec, input logic [PosWidth-1:0] pos, input logic [Terms-1:0] one,
       input logic [Terms-1:0] two, input logic [Terms-1:0] neg, input logic [SumWidth-1:0] bias);
     logic [MinWidth-1:0] mag;
     logic [AppWidth-1:0] pick;
+    logic [SumWidth-1:0] term;
+    logic [SumWidth-1:0] save;
+    logic [SumWidth-1:0] carry;
     logic [SumWidth-1:0] sum;
-    mag = rec.idx == pos ? rec.min2 : rec.min1;
-    sum = bias;
+    logic                ripple;
+
+    mag   = rec.idx == pos ? rec.min2 : rec.min1;
+
+    // Carry-save sum of bias and terms
+    save  = bias;
+    carry = '0;
     for (int k = 0; k < Terms; k++) begin
-      pick = ({AppWidth{one[k]}} & {1'b0, mag}) | ({AppWidth{two[k]}} & {mag, 1'b0});
-      sum  = sum + (SumWidth'(pick ^ {AppWidth{neg[k]}}) << (2 * k));
+      pick  = ({AppWidth{one[k]}} & {1'b0, mag}) | ({AppWidth{two[k]}} & {mag, 1'b0});
+      term  = SumWidth'(pick ^ {AppWidth{neg[k]}}) << (2 * k);
+      sum   = save ^ carry ^ term;
+      carry = ((save & carry) | (save & term) | (carry & term)) << 1;
+      save  = sum;
     end
+
+    // Carry resolve
+    ripple = 1'b0;
+    for (int b = 0; b < SumWidth; b++) begin
+      sum[b] = save[b] ^ carry[b] ^ ripple;
+      ripple = (save[b] & carry[b]) | (save[b] & ripple) | (carry[b] & ripple);
+    end
+
     if (sum[SumWidth-1]) begin
       return '0;
     end else if (|sum[SumWidth-2:Frac+MagWidth]) begin
@@ -91,14 +111,16 @@ module kvr_cnu_lanes #(
     end
   endfunction
 
-  // Adds or subtracts a C2V magnitude and saturates to the symmetric range
+  // Adds or subtracts a C2V magnitude and saturates to the symmetric range.
+  // Separate sum and difference with a select map to fewer cells than one
+  // adder with an inverted operand and a carry-in.
   function automatic logic [AppWidth-1:0] add_sat(
       input logic [AppWidth-1:0] value, input logic subtract, input logic [MagWidth-1:0] mag);
     logic [AppWidth:0] wide;
     logic              above;
     logic              below;
-    wide  = {value[AppWidth-1], value} + ((AppWidth + 1)'(mag) ^ {(AppWidth + 1){subtract}}) +
-        (AppWidth + 1)'(subtract);
+    wide  = subtract ? {value[AppWidth-1], value} - (AppWidth + 1)'(mag) :
+        {value[AppWidth-1], value} + (AppWidth + 1)'(mag);
     above = ~wide[AppWidth] & wide[AppWidth-1];
     below = wide[AppWidth] & (~wide[AppWidth-1] | ~|wide[AppWidth-2:0]);
     if (above) begin
@@ -129,10 +151,12 @@ module kvr_cnu_lanes #(
   logic [Lanes-1:0][AppWidth-1:0] v2c_q;
   logic [Lanes-1:0]               hard_q;
 
-  // The sign memory is not read in iteration 0, so its data is forced to 0
+  // The sign memory is not read in iteration 0 and its data is not masked.
+  // The weight is zero there, so the magnitude is zero and either sign gives
+  // the same sum.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Lanes; i++) begin
-      v2c_q[i]  <= add_sat(app_i[i], ~(rd_sign_i[i] & ~rd_iter0_i), c2v_mag_q[i]);
+      v2c_q[i]  <= add_sat(app_i[i], ~rd_sign_i[i], c2v_mag_q[i]);
       hard_q[i] <= app_i[i][AppWidth-1];
     end
   end
@@ -215,7 +239,6 @@ module kvr_cnu_lanes #(
   logic [Lanes-1:0]               wr_sign;
   logic [Lanes-1:0][AppWidth-1:0] app_new;
   logic [Lanes-1:0][AppWidth-1:0] app_q;
-  logic [Lanes-1:0]               sign_q;
 
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
@@ -226,11 +249,10 @@ module kvr_cnu_lanes #(
   end
 
   always_ff @(posedge clk_i) begin
-    app_q  <= app_new;
-    sign_q <= wr_sign;
+    app_q <= app_new;
   end
 
   assign app_o  = app_q;
-  assign sign_o = sign_q;
+  assign sign_o = wr_sign;
 
 endmodule
