@@ -164,17 +164,19 @@ a layer's last read to W3 of the layer's first write step.
 =====  ============================================  ========================================
 Stage  Read side (one edge per cycle)                Write side (one step per cycle)
 =====  ============================================  ========================================
-0      Scoreboard check, rotation δ, APP, sign and   Write-order list, V2C buffer, slot
-       old record read, weight stream                record and weight bank read
+0      Scoreboard check, rotation δ, APP read,       Write-order list, V2C buffer and slot
+       weight stream                                 record read, weight bank read
 1      APP data into the rotator, iteration t-1      V2C data, magnitude select, iteration t
-       weight                                        weighting
-2      Rotator first half, old C2V weighting         Rounding, offset, sign, APP addition
-3      Rotator second half, old C2V rounding and     APP and sign write, pending clear,
-       offset                                        rotation update
-4      V2C subtraction, check parity, old hard       Flip report (within four cycles)
+       weight, read-side recoding                    weighting
+2      Rotator first half, old record read           Rounding, offset, sign, sign memory
+                                                     write
+3      Rotator second half, sign memory read, old    APP write, pending clear, rotation
+       C2V weighting, rounding and offset            update
+4      V2C subtraction, check parity, old hard       Flip report (one cycle later)
        decision
-5      Two-minimum update, V2C buffer write
-F      Record memories write, check report
+5      Two-minimum update, V2C buffer write, record
+       memories write after the last edge
+F      Check report (two cycles later)
 =====  ============================================  ========================================
 
 The first write step of a layer enters W0 no earlier than the layer's finalize
@@ -193,8 +195,9 @@ which is a profile error. The read proceeds without stalling and the job is
 flagged, so the scoreboard never waits on itself.
 
 Write-backs run in layer order, one layer at a time, so the APP memory sees
-every column's writes in visit order. A layer's records are written at its
-finalize, before its first APP write, and are read at its next first read.
+every column's writes in visit order. A layer's records are written in R5 of its
+last edge, before its first APP write, and are read at every edge of its next
+visit.
 Together with the scoreboard this guarantees that a layer's next visit sees its
 own record, its signs and every column update of the previous visit, also in a
 code of one layer. The rotation state r[c] is updated at the APP write, not at
@@ -251,8 +254,7 @@ The following table gives what travels with one decode read (a
 Stage  Producer and signal                          Consumers
 =====  ===========================================  ===========================
 R0     ``kvr_sched`` drives ``rd_edge``             APP read address (``col``),
-                                                    ``kvr_cnu`` sign memory and
-                                                    old record read,
+                                                    ``kvr_cnu`` control pipeline,
                                                     ``kvr_wram`` read stream,
                                                     ``kvr_egress`` (final pass)
 R1     APP memory read data, ``kvr_wram`` drives    ``kvr_rot`` request
@@ -260,14 +262,14 @@ R1     APP memory read data, ``kvr_wram`` drives    ``kvr_rot`` request
        edge)                                        ``kvr_cnu``
 R4     ``kvr_rot`` output (three cycles after R1)   ``kvr_cnu`` V2C subtraction
 R5     ``kvr_cnu`` two-minimum update               accumulator
-F      cycle after R5 of the last edge, finalize    record memories
+F      cycle after R5 of the last edge, finalize    check report
 =====  ===========================================  ===========================
 
-``kvr_cnu`` reads the old record of a layer (min1, min2 and idx of iteration
-t-1) from its own record memory in R0 of the layer's first edge when
-``iter0`` is clear, and the C2V sign of the edge from the sign memory at
-address ``layer * 32 + pos`` in R0 of every edge. With ``iter0`` set the old
-C2V is zero. The old hard decision that goes into the V2C buffer is the sign
+``kvr_cnu`` reads the old record of the layer (min1, min2 and idx of
+iteration t-1) from its per-layer record memory in R2 of every edge, and the
+C2V sign of the edge from the sign memory at address ``layer * 32 + pos`` in
+R3. No lane register holds a record on the read side. With ``iter0`` set the
+weight and offset are forced to zero, so the old C2V is zero. The old hard decision that goes into the V2C buffer is the sign
 of the rotated APP value in R4.
 
 A final-pass read (``valid`` and ``fin`` both set) uses the same APP read
@@ -286,9 +288,9 @@ W0     ``kvr_sched`` drives ``wr_step`` with the    ``kvr_cnu`` V2C buffer and
        read position ``pos`` from the write-order   slot record read,
        list                                         ``kvr_wram`` write bank
 W1     ``kvr_wram`` drives ``wr_wt`` (iteration t)  ``kvr_cnu``
-W3     ``kvr_cnu`` drives ``wb`` (column, shift,    APP write, sign memory
-       new APP column)                              write, ``kvr_sched``
-                                                    pending clear and rotation
+W2     ``kvr_cnu`` C2V signs                        sign memory write
+W3     ``kvr_cnu`` drives ``wb`` (column, shift,    APP write, ``kvr_sched``
+       new APP column)                              pending clear and rotation
                                                     update
 =====  ===========================================  ===========================
 
@@ -299,11 +301,14 @@ written in W3 of cycle c passes the scoreboard in R0 of cycle c+1 at the
 earliest and reads the new value.
 
 The write side of a layer needs the finalized record (min1, min2, idx and the
-sign product of the layer). ``kvr_cnu`` writes it at F into a three-entry slot
-record memory as well as into the per-layer old record memory. In W0 of the
-first step it takes the record straight from the accumulator when F is the
-same cycle, and otherwise reads it from the slot record memory, so the two
-record memories are 1R1W and no access ever waits for another.
+sign product of the layer). ``kvr_cnu`` writes it in R5 of the layer's last
+edge, from the accumulator's next value, into a three-entry slot record memory
+as well as into the per-layer old record memory. Every write step reads the
+slot record of its slot in W0, so no write-side record register exists. Both
+record memories are 1R1W, each has one write and one read port user, and no
+access ever waits for another. The sign memory write in W2 comes at least four
+cycles ahead of the next read of the same entry, which the scoreboard
+guarantees.
 
 5.3 Reports and weights
 -----------------------
@@ -312,7 +317,8 @@ record memories are 1R1W and no access ever waits for another.
 below Z held (``chk_valid``, ``chk_slot``, ``chk_ok``), and once per write
 step whether any hard decision of lanes below Z changed (``flip_valid``,
 ``flip_slot``, ``flip_last``, ``flip_any``). Each report arrives a fixed number
-of cycles after F or W3, at most four, and in issue order.
+of cycles after F or W3 (two cycles after F, one after W3), and in issue
+order.
 
 ``kvr_wram`` streams the weights of the running frame in issue order. A
 ``wt_start`` pulse with the profile's edge base and count resets both streams
@@ -431,11 +437,11 @@ Write orders     kvr_sched   3 x 32 x 5, read in step order  flops  480        4
 The V2C buffer holds, per slot and read position, the V2C value and the old
 hard decision of every lane and the column and shift of the edge. The old
 record memory holds min1, min2 and idx of every lane per layer. It is written
-at finalize and read at R0 of the layer's first edge in its next visit. The
-slot record memory holds the same and the sign product, written at finalize and
-read in W0 of the first write step when the write-back does not start in the
-finalize cycle. Otherwise the write side takes the record straight from the
-accumulator. No access to either memory ever waits.
+in R5 of the layer's last edge and read in R2 of every edge of its next visit.
+The slot record memory holds the same and the sign product, written in the same
+cycle and read in W0 of every write step. No access to either memory ever
+waits. The write banks take one register-file macro, because their read
+multiplexer costs more cells than the macro saves.
 
 A weight word holds eight consecutive edges of one iteration at word address
 64 * t + e / 8. ``kvr_wram`` streams the weights of the running frame in issue

@@ -30,7 +30,9 @@ DR-1   high      The edge-order rule ignored       The rule also orders the colu
                  codes this gave 2.8 stalls per    order.
                  layer and a worst frame of 1,816
                  cycles.
-DR-2   high      Λ was ambiguous. Counted to W0    Λ is counted from R0 of the last  ``test_raw_distance``
+DR-2   high      Λ was ambiguous. Counted to W0    Λ is counted from R0 of the last  ``sched`` unit
+                                                                                     test,
+                                                                                     ``test_raw_distance``
                  with the pending clear in W3,     read to the first APP write in
                  the real read-after-write         W3 and is at most 9 cycles. A
                  distance was three cycles longer  waiting read passes in the cycle
@@ -91,17 +93,17 @@ DR-10  medium    A layer of degree 1 had no        Both minima start every layer
                  model could legally differ, for
                  example 4 against 31 with w =
                  1/32.
-SR-1   high      A single-port record memory       Two 1R1W record memories, one     ``test_cnu``
-                 could not serve the finalize      per layer for the old record and  unit test,
-                 write, the old-record read of     one per slot for the write-back,  ``test_backtoback``
-                 the next layer and the read-back  and a direct load from the
-                 for write-back in the cycles the  accumulator when the write-back
-                 pipeline fixes, and the           starts in the finalize cycle.
+SR-1   high      A single-port record memory       Two 1R1W record memories, one     ``cnu`` unit
+                 could not serve the finalize      per layer for the old record and  test, ``perf``,
+                 write, the old-record read of     one per slot for the write-back,  ``test_weights_per_edge``
+                 the next layer and the read-back  both written in R5 of the last
+                 for write-back in the cycles the  edge, and the slot record read
+                 pipeline fixes, and the           at every write step.
                  read-back arrived one cycle too
                  late for Λ = 9.
-SR-2   high      The sign product of a layer was   The slot record stores the sign   ``test_cnu``
-                 not stored, so a write-back that  product.                          unit test,
-                 has to wait for an earlier layer                                    ``test_backtoback``
+SR-2   high      The sign product of a layer was   The slot record stores the sign   ``cnu`` unit
+                 not stored, so a write-back that  product.                          test, ``perf``,
+                 has to wait for an earlier layer                                    ``test_weights_per_edge``
                  could not form its signs.
 SR-3   medium    The edge table and weight memory  Edge table and weight memory      ``test_reset``
                  were said to survive reset, but   contents are undefined after any
