@@ -12,8 +12,12 @@ waivers.tsv with a reason are reported but do not fail the run.
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import shutil
 import subprocess
+
+# Verilator or C++ build failures, as opposed to a failing check
+BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-[A-Z]+|\.(cpp|h):\d+:\d+: error:|Cannot find file")
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
@@ -67,8 +71,12 @@ def run_row(row, build, limit):
         result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
     except subprocess.TimeoutExpired:
         return row, "timed out", ""
-    log = result.stdout[-3000:] + result.stderr[-2000:]
-    return row, ("killed" if result.returncode != 0 else "survived"), log
+    log = result.stdout + result.stderr
+    if result.returncode == 0:
+        return row, "survived", log[-5000:]
+    if BUILD_ERROR.search(log):
+        return row, "does not build", log[-5000:]
+    return row, "killed", log[-5000:]
 
 
 def main():

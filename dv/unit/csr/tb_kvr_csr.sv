@@ -8,11 +8,13 @@ module tb_kvr_csr;
 
   import kvr_pkg::*;
 
-  localparam kvr_cfg_t Cfg          = KvrDefaultCfg;
-  localparam int unsigned ZMax      = Cfg.ZMax;
-  localparam int unsigned NumEdges  = 512;
-  localparam int unsigned NumIters  = 32;
-  localparam int unsigned RandomOps = 4000;
+  localparam kvr_cfg_t Cfg             = KvrDefaultCfg;
+  localparam int unsigned ZMax         = Cfg.ZMax;
+  localparam int unsigned NumEdges     = 512;
+  localparam int unsigned NumIters     = 32;
+  localparam int unsigned RandomOps    = 4000;
+  localparam int unsigned StreamOps    = 400;
+  localparam int unsigned StreamBursts = 4;
 
   `KVR_TYPEDEF_ALL(Cfg)
 
@@ -398,25 +400,160 @@ module tb_kvr_csr;
   endtask
 
   // ===========================================================================
-  // Response channel monitor
+  // Bus monitor (samples at the rising edge, before the design updates)
   // ===========================================================================
 
-  logic        last_bvalid;
-  logic        last_bready;
-  logic [ 1:0] last_bresp;
-  logic        last_rvalid;
-  logic        last_rready;
-  logic [ 1:0] last_rresp;
-  logic [31:0] last_rdata;
+  typedef struct {
+    bit          write;
+    bit          predicted;
+    logic [16:0] addr;
+    logic [ 1:0] resp;
+    logic [31:0] data;
+  } bus_txn_t;
 
-  always @(negedge clk) begin
-    if (rst_n) begin
+  // Accepted requests and transfer counts
+  bus_txn_t               bus_accepted[$];
+  logic            [16:0] parked_reads[$];
+  bit                     bus_predict;
+  bit                     aw_open;
+  bit                     w_open;
+  logic            [16:0] open_addr;
+  logic            [31:0] open_data;
+  longint unsigned        aw_count;
+  longint unsigned        w_count;
+  longint unsigned        ar_count;
+  longint unsigned        b_count;
+  longint unsigned        r_count;
+
+  logic                   last_bvalid;
+  logic                   last_bready;
+  logic            [ 1:0] last_bresp;
+  logic                   last_rvalid;
+  logic                   last_rready;
+  logic            [ 1:0] last_rresp;
+  logic            [31:0] last_rdata;
+
+  // With prediction on, the model is updated here in serving order and the
+  // expected response travels with the request.
+  function automatic void bus_accept(bit write, logic [16:0] addr, logic [31:0] data);
+    bus_txn_t    txn;
+    logic [31:0] expected;
+    txn.write     = write;
+    txn.predicted = bus_predict;
+    txn.addr      = addr;
+    txn.resp      = RespOkay;
+    txn.data      = '0;
+    if (bus_predict) begin
+      if (write) begin
+        txn.resp = model_write(addr, data);
+      end else begin
+        txn.resp = model_read(addr, expected);
+        txn.data = expected;
+      end
+    end
+    bus_accepted.push_back(txn);
+  endfunction
+
+  function automatic int unsigned bus_outstanding();
+    return bus_accepted.size() + parked_reads.size() + int'(aw_open || w_open);
+  endfunction
+
+  // Sampling on the falling edge would race the streaming master, which
+  // changes BREADY and RREADY there.
+  always @(posedge clk) begin
+    bit       aw_fire;
+    bit       w_fire;
+    bit       ar_fire;
+    bit       b_fire;
+    bit       r_fire;
+    bit       new_b;
+    bit       new_r;
+    bus_txn_t txn;
+    if (!rst_n) begin
+      // A transaction in progress at reset is lost
+      bus_accepted.delete();
+      parked_reads.delete();
+      aw_open = 1'b0;
+      w_open  = 1'b0;
+    end else begin
+      aw_fire = axil_req.awvalid && axil_rsp.awready;
+      w_fire  = axil_req.wvalid && axil_rsp.wready;
+      ar_fire = axil_req.arvalid && axil_rsp.arready;
+      b_fire  = axil_rsp.bvalid && axil_req.bready;
+      r_fire  = axil_rsp.rvalid && axil_req.rready;
+
+      // Held under backpressure
       if (last_bvalid && !last_bready) begin
         check(axil_rsp.bvalid && axil_rsp.bresp == last_bresp, "B held under backpressure");
       end
       if (last_rvalid && !last_rready) begin
         check(axil_rsp.rvalid && axil_rsp.rresp == last_rresp && axil_rsp.rdata == last_rdata,
               "R held under backpressure");
+      end
+
+      // Each response belongs to the oldest request not yet answered
+      new_b = axil_rsp.bvalid && !(last_bvalid && !last_bready);
+      new_r = axil_rsp.rvalid && !(last_rvalid && !last_rready);
+      if (new_b || new_r) begin
+        check(!(axil_rsp.bvalid && axil_rsp.rvalid), "B and R valid together");
+      end
+      if (new_b) begin
+        check(bus_accepted.size() != 0 && bus_accepted[0].write,
+              "BVALID without an accepted write");
+      end
+      if (new_r) begin
+        check(bus_accepted.size() != 0 && !bus_accepted[0].write,
+              "RVALID without an accepted read");
+      end
+
+      // Response transfers
+      if (b_fire) begin
+        b_count++;
+        if (bus_accepted.size() != 0 && bus_accepted[0].write) begin
+          txn = bus_accepted.pop_front();
+          if (txn.predicted) begin
+            check(axil_rsp.bresp == txn.resp, $sformatf(
+                  "write %h resp %0d expected %0d", txn.addr, axil_rsp.bresp, txn.resp));
+          end
+        end
+      end
+      if (r_fire) begin
+        r_count++;
+        if (bus_accepted.size() != 0 && !bus_accepted[0].write) begin
+          txn = bus_accepted.pop_front();
+          if (txn.predicted) begin
+            check(axil_rsp.rresp == txn.resp && axil_rsp.rdata == txn.data, $sformatf(
+                  "read %h data %h resp %0d expected %h resp %0d", txn.addr, axil_rsp.rdata,
+                  axil_rsp.rresp, txn.data, txn.resp));
+          end
+        end
+      end
+
+      // Request transfers. A read taken with half a write already in, or in
+      // the same cycle, is served after that write.
+      if (aw_fire) begin
+        aw_count++;
+        aw_open   = 1'b1;
+        open_addr = axil_req.awaddr;
+      end
+      if (w_fire) begin
+        w_count++;
+        w_open    = 1'b1;
+        open_data = axil_req.wdata;
+      end
+      if (ar_fire) begin
+        ar_count++;
+        if (aw_open || w_open) begin
+          parked_reads.push_back(axil_req.araddr);
+        end else begin
+          bus_accept(1'b0, axil_req.araddr, '0);
+        end
+      end
+      if (aw_open && w_open) begin
+        aw_open = 1'b0;
+        w_open  = 1'b0;
+        bus_accept(1'b1, open_addr, open_data);
+        while (parked_reads.size() != 0) bus_accept(1'b0, parked_reads.pop_front(), '0);
       end
     end
     last_bvalid = axil_rsp.bvalid && rst_n;
@@ -600,6 +737,119 @@ module tb_kvr_csr;
         default:     queue_now();
       endcase
     end
+  endtask
+
+  // ===========================================================================
+  // Streaming master
+  // ===========================================================================
+
+  // Requests go out in order as soon as their channel is free, without waiting
+  // for earlier responses. BREADY follows its own random pattern whatever is
+  // outstanding, and RREADY is held low for a random time on every read. The
+  // bus monitor predicts the responses.
+  task automatic run_stream(int unsigned bready_percent);
+    bit              aw_busy;
+    bit              w_busy;
+    bit              ar_busy;
+    int unsigned     aw_lead;
+    int unsigned     w_lead;
+    int unsigned     ar_lead;
+    int unsigned     r_hold;
+    int unsigned     stall;
+    longint unsigned aw_target;
+    longint unsigned w_target;
+    longint unsigned ar_target;
+    longint unsigned r_seen;
+    longint unsigned progress;
+    op_t             op;
+    aw_busy     = 1'b0;
+    w_busy      = 1'b0;
+    ar_busy     = 1'b0;
+    r_hold      = $urandom_range(7);
+    r_seen      = r_count;
+    progress    = 0;
+    stall       = 0;
+    bus_predict = 1'b1;
+    while (pending_ops.size() != 0 || aw_busy || w_busy || ar_busy || bus_outstanding() != 0) begin
+      @(negedge clk);
+
+      // Requests taken at the last edge
+      if (aw_busy && aw_count == aw_target) begin
+        aw_busy          = 1'b0;
+        axil_req.awvalid = 1'b0;
+        axil_req.awaddr  = 17'(axil_req.awaddr ^ 17'h1F);
+      end
+      if (w_busy && w_count == w_target) begin
+        w_busy          = 1'b0;
+        axil_req.wvalid = 1'b0;
+        axil_req.wdata  = ~axil_req.wdata;
+      end
+      if (ar_busy && ar_count == ar_target) begin
+        ar_busy          = 1'b0;
+        axil_req.arvalid = 1'b0;
+        axil_req.araddr  = 17'(axil_req.araddr ^ 17'h1F);
+      end
+
+      // Next request
+      if (pending_ops.size() != 0 && $urandom_range(3) != 0) begin
+        if (pending_ops[0].kind == OpWrite && !aw_busy && !w_busy) begin
+          op              = pending_ops.pop_front();
+          axil_req.awaddr = op.addr;
+          axil_req.wdata  = op.data;
+          aw_target       = aw_count + 1;
+          w_target        = w_count + 1;
+          aw_lead         = $urandom_range(2);
+          w_lead          = $urandom_range(2);
+          aw_busy         = 1'b1;
+          w_busy          = 1'b1;
+        end else if (pending_ops[0].kind == OpRead && !ar_busy) begin
+          op              = pending_ops.pop_front();
+          axil_req.araddr = op.addr;
+          ar_target       = ar_count + 1;
+          ar_lead         = $urandom_range(2);
+          ar_busy         = 1'b1;
+        end
+      end
+      if (aw_busy && !axil_req.awvalid) begin
+        if (aw_lead == 0) axil_req.awvalid = 1'b1;
+        else aw_lead--;
+      end
+      if (w_busy && !axil_req.wvalid) begin
+        if (w_lead == 0) axil_req.wvalid = 1'b1;
+        else w_lead--;
+      end
+      if (ar_busy && !axil_req.arvalid) begin
+        if (ar_lead == 0) axil_req.arvalid = 1'b1;
+        else ar_lead--;
+      end
+
+      // Response readiness
+      axil_req.bready = ($urandom_range(99) < bready_percent);
+      if (r_count != r_seen) begin
+        r_seen          = r_count;
+        axil_req.rready = 1'b0;
+        r_hold          = $urandom_range(7);
+      end else if (axil_rsp.rvalid && !axil_req.rready) begin
+        if (r_hold == 0) axil_req.rready = 1'b1;
+        else r_hold--;
+      end
+
+      // A lost request or response stops the stream as a failure
+      if (aw_count + w_count + ar_count + b_count + r_count != progress) begin
+        progress = aw_count + w_count + ar_count + b_count + r_count;
+        stall    = 0;
+      end else if (++stall > 200) begin
+        check(1'b0, $sformatf("bus stalled with %0d requests unanswered", bus_outstanding()));
+        break;
+      end
+    end
+    axil_req.awvalid = 1'b0;
+    axil_req.wvalid  = 1'b0;
+    axil_req.arvalid = 1'b0;
+    axil_req.bready  = 1'b0;
+    axil_req.rready  = 1'b0;
+    pending_ops.delete();
+    bus_predict = 1'b0;
   endtask
 
   // ===========================================================================
@@ -1060,6 +1310,46 @@ module tb_kvr_csr;
     run_ops();
   endtask
 
+  // Register, descriptor, memory and submission traffic for the streaming
+  // master. Busy and retirements stay still, so the model predicts every read.
+  function automatic void stream_traffic(int unsigned operations);
+    int unsigned kind;
+    int unsigned p;
+    int unsigned field;
+    logic [16:0] addr;
+    for (int unsigned op = 0; op < operations; op++) begin
+      kind = $urandom_range(99);
+      p    = $urandom_range(7);
+      if (kind < 25) begin
+        read_check(17'(4 * $urandom_range(15)));
+      end else if (kind < 35) begin
+        read_check(prof_addr(p, $urandom_range(7)));
+      end else if (kind < 48) begin
+        read_check(random_edge_addr());
+      end else if (kind < 60) begin
+        write_check(random_edge_addr(), $urandom);
+      end else if (kind < 70) begin
+        field = $urandom_range(5);
+        write_check(prof_addr(p, field), random_field(field));
+      end else if (kind < 76) begin
+        write_check(prof_addr(p, 6), 32'($urandom_range(2) != 0));
+      end else if (kind < 82) begin
+        write_check(17'h10, submit_word(p % 4, $urandom_range(1, 32), 1'($urandom), 16'($urandom)));
+      end else if (kind < 92) begin
+        // Read-back right behind the write
+        addr = ($urandom_range(2) == 0) ? 17'h18 : 17'h1C;
+        write_check(addr, 32'($urandom));
+        read_check(addr);
+      end else if (kind < 95) begin
+        write_check(17'h08, 32'($urandom_range(3) == 0));
+      end else begin
+        addr = random_edge_addr();
+        write_check(addr, $urandom);
+        read_check(addr);
+      end
+    end
+  endfunction
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -1108,6 +1398,19 @@ module tb_kvr_csr;
     random_traffic(RandomOps);
     max_delay = 0;
     random_traffic(RandomOps / 4);
+    // Streaming bursts, BREADY held high or random
+    for (int unsigned burst = 0; burst < StreamBursts; burst++) begin
+      busy = 3'($urandom);
+      stream_traffic(StreamOps);
+      run_stream(burst[0] ? 60 : 100);
+      read_all_registers();
+      irq_check();
+      for (int unsigned j = 0; j < model_queue.size(); j++) begin
+        wait_taken();
+        retire_head(1'($urandom), $urandom_range(3) == 0, $urandom_range(3) == 0);
+      end
+      run_ops();
+    end
     check(ram_writes == model_ram_writes, $sformatf(
           "memory writes %0d expected %0d", ram_writes, model_ram_writes));
     test_reset_midway();

@@ -306,6 +306,9 @@ module tb_kvr_sched;
 
   int host_take_cycle = NoCycle;
 
+  // Cycle watchdog on the host port
+  localparam int HostWatchdog = 2000;
+
   task automatic host_access(bit write, int index, raw_edge_t value, output raw_edge_t result);
     @(posedge clk);
     edge_req.valid <= 1'b1;
@@ -315,7 +318,14 @@ module tb_kvr_sched;
     edge_req.entry.shift <= ShiftW'(value.shift);
     edge_req.entry.worder <= PosW'(value.worder);
     edge_req.entry.last <= value.last;
-    do @(posedge clk); while (!edge_rsp.valid);
+    begin
+      int waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        if (waited > HostWatchdog) $fatal(1, "watchdog: no edge table response in %0d cycles", waited);
+      end while (!edge_rsp.valid);
+    end
     host_take_cycle = cycle - 1;
     result.col = int'(edge_rsp.entry.col);
     result.shift = int'(edge_rsp.entry.shift);
@@ -1267,7 +1277,14 @@ module tb_kvr_sched;
   // Reset in mid-traffic. Frames cut by the reset are dropped from the
   // models together with every scheduled report and write-back.
   task automatic reset_pulse();
-    while (reader_busy || edge_req.valid) @(posedge clk);
+    begin
+      int waited = 0;
+      while (reader_busy || edge_req.valid) begin
+        @(posedge clk);
+        waited++;
+        if (waited > HostWatchdog) $fatal(1, "watchdog: host port busy for %0d cycles", waited);
+      end
+    end
     $display("reset at cycle %0d: %0d frames done, decoding %0d, copying %0d, finishing %0d",
              cycle, passed + failed, decoding, copying, finishing);
     rst_n <= 1'b0;
