@@ -14,13 +14,13 @@ UNITS   := ram rot wram cnu sched csr ingest egress
 LINT_BUILDS := 128 32
 
 .PHONY: ci lint elab test unit-tests model-tests sw-check top-tests \
-        perf accuracy params formal coverage synth pnr mutants clean
+        perf accuracy params formal coverage synth pnr mutants equivalence clean
 
 # =============================================================================
 # CI entry
 # =============================================================================
 
-ci: lint elab test formal coverage
+ci: lint elab test formal coverage mutants
 
 # =============================================================================
 # Lint
@@ -57,11 +57,13 @@ sw-check:
 model-tests:
 	$(PYTHON) $(ROOT)/dv/model/test_model.py
 
+# Four unit testbenches at a time, each building with its own threads
 unit-tests:
-	@set -e; for u in $(UNITS); do \
-	  echo "unit: $$u"; \
-	  $(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$$u test BUILD=$(BUILD)/unit/$$u; \
-	done
+	$(MAKE) --no-print-directory -j4 $(addprefix unit-,$(UNITS))
+
+unit-%:
+	@echo "unit: $*"
+	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/$* test BUILD=$(BUILD)/unit/$*
 
 top-tests:
 	$(MAKE) --no-print-directory -C $(ROOT)/dv/tb test BUILD=$(BUILD)/tb
@@ -82,7 +84,11 @@ coverage:
 	$(MAKE) --no-print-directory -C $(ROOT)/dv/coverage coverage BUILD=$(BUILD)/coverage JOBS=$(JOBS)
 
 mutants:
-	$(PYTHON) $(ROOT)/dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) $(ROOT)/dv/mutants/run.py --build $(BUILD)/mutants --jobs 4
+
+# Equivalence proofs of surviving mutants, outside CI
+equivalence:
+	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --build $(BUILD)/equivalence
 
 # =============================================================================
 # Implementation (outside CI)

@@ -83,6 +83,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--units", default="", help="comma-separated units to run")
+    parser.add_argument("--rows", default="", help="comma-separated row ids to run")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds per row")
     args = parser.parse_args()
@@ -93,6 +94,9 @@ def main():
     units = [u for u in args.units.split(",") if u]
     if units:
         rows = [r for r in rows if r["unit"] in units]
+    ids = [i for i in args.rows.split(",") if i]
+    if ids:
+        rows = [r for r in rows if r["id"] in ids]
     waived = {w["id"]: w["reason"] for w in load(WAIVERS)}
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)

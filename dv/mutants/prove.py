@@ -1,0 +1,61 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# prove.py : equivalence proofs of surviving mutants with eqy
+# -----------------------------------------------------------------------------
+"""Proves the rows of waivers.tsv whose kind is "equivalent".
+
+Each row names an eqy script in eqy/. The original RTL goes to gold/ and the
+mutated copy to gate/ of a work folder, and eqy must end in DONE (PASS).
+"""
+
+import argparse
+import pathlib
+import shutil
+import subprocess
+
+from run import HERE, ROOT, TABLE, WAIVERS, load
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "equivalence"))
+    args = parser.parse_args()
+
+    rows = {r["id"]: r for r in load(TABLE)}
+    proofs = [w for w in load(WAIVERS) if w["kind"] == "equivalent"]
+    if not proofs:
+        raise SystemExit("waivers.tsv lists no equivalence proof")
+
+    failed = 0
+    for proof in proofs:
+        row = rows[proof["id"]]
+        work = pathlib.Path(args.build) / f"m{int(row['id']):02d}"
+        shutil.rmtree(work, ignore_errors=True)
+        for side in ("gold", "gate"):
+            shutil.copytree(ROOT / "rtl", work / side / "rtl")
+        shutil.copy2(HERE / "eqy" / proof["proof"], work)
+        for wrapper in (HERE / "eqy").glob("*.sv"):
+            shutil.copy2(wrapper, work)
+
+        path = work / "gate" / "rtl" / row["file"]
+        lines = path.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if lines[index].strip() != row["old"]:
+            print(f"{row['id']:>3} line gone")
+            failed += 1
+            continue
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        path.write_text("".join(lines))
+
+        result = subprocess.run(["eqy", "-f", proof["proof"]], cwd=work,
+                                capture_output=True, text=True)
+        passed = result.returncode == 0 and "DONE (PASS" in result.stdout
+        failed += not passed
+        print(f"{row['id']:>3} {row['file']}:{row['line']} {'proved' if passed else 'not proved'}")
+    print(f"{len(proofs) - failed} passed, {failed} failed")
+    raise SystemExit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -74,11 +74,14 @@ also need the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
 | `make lint`     | Verilator `-Wall` and slang on the default and layout builds      |
 | `make elab`     | Yosys check for latches, loops, undriven and multiply driven nets |
 | `make test`     | Register header check, model self-tests, unit and top-level tests |
-| `make ci`       | `lint`, `elab` and `test`, as run by `.ci/run`                    |
+| `make ci`       | `lint`, `elab`, `test`, `formal`, `coverage` and `mutants`, as run by `.ci/run` |
 | `make perf`     | Throughput case, cycles per back-to-back frame                    |
 | `make params`   | Parameter builds, each with a bit-exact smoke run                 |
 | `make accuracy` | Frame error rate against the floating-point model                 |
-| `make formal`   | SymbiYosys proof of the scoreboard                                |
+| `make formal`   | SymbiYosys proof of the scoreboard, bounded at 22 cycles          |
+| `make coverage` | Line, branch and cover-point coverage of the unit and top tests   |
+| `make mutants`  | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`            |
+| `make equivalence` | eqy proofs of the mutants that no test can kill               |
 | `make synth`    | Synthesis at ZMax 128                                             |
 | `make pnr`      | Place and route at ZMax 32 from the same config and SDC           |
 
