@@ -93,11 +93,30 @@ The following table lists the targets and the make target that measures each.
 
 | Result                                                     | Target        | Measured         | Measured by     |
 |------------------------------------------------------------|---------------|------------------|-----------------|
-| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations  | at most 1,800 | not measured yet | `make perf`     |
+| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations  | at most 1,800 | 1,510            | `make perf`     |
 | Frame errors where floating point fails 5% of 4,000 frames | at most 7.5%  | not measured yet | `make accuracy` |
-| Standard cells per lane at ZMax 128, macros apart          | at most 700   | not measured yet | `make synth`    |
-| Worst setup slack at 320 MHz, ZMax 128                     | at least 0    | not measured yet | `make synth`    |
-| Routed at ZMax 32, router DRC and slack at both corners    | clean         | not measured yet | `make pnr`      |
+| Standard cells per lane at ZMax 128, macros apart          | at most 700   | 1,206 (missed)   | `make synth`    |
+| Worst setup slack at 320 MHz, ZMax 128, before placement   | at least 0    | +118 ps          | `make synth`    |
+| Routed at ZMax 32, router DRC and slack at both corners    | clean         | not run          | `make pnr`      |
+
+The synthesis at ZMax 128 has 154,337 standard cells and 182 macros. The
+throughput figure is the steady-state interval between status beats of six
+back-to-back frames with early termination off.
 
 ## Known issues
 
+- Area is 1,206 standard cells per lane against 700 (`make synth`). Two
+  reduction passes took it from 1,384. The two weighting circuits of each
+  lane (old C2V rebuild and new C2V) and the two-minimum update dominate, and
+  the compressed message storage needs the read-side rebuild.
+- The scoreboard proof of `make formal` is bounded at 22 cycles. k-induction
+  and abc pdr did not converge on the harness, so no unbounded proof exists.
+- `make pnr` (layout at ZMax 32) and the gate-level Icarus run of the
+  synthesized netlist from unknown state have not been run.
+- Mutant 24 of `dv/mutants/mutants.tsv` survives and is waived without a
+  proof. Its extra loop pass writes past the end of two arrays, which is
+  equivalent by inspection, but an eqy run on `kvr_cnu` with its macro
+  black boxes has not been set up.
+- The record memories at ZMax 128 tile into 109 `fakeregfile_32x46` macros,
+  most of whose rows are unused. Macro area is counted apart from the cell
+  target but is larger than it needs to be.
