@@ -94,12 +94,14 @@ The following table lists the targets and the make target that measures each.
 | Result                                                     | Target        | Measured         | Measured by     |
 |------------------------------------------------------------|---------------|------------------|-----------------|
 | Cycles per frame, 8 x 40 profile, Z = 128, ten iterations  | at most 1,800 | 1,510            | `make perf`     |
-| Frame errors where floating point fails 5% of 4,000 frames | at most 7.5%  | not measured yet | `make accuracy` |
+| Frame errors where floating point fails 5% of 4,000 frames | at most 7.5%  | 5.90%            | `make accuracy` |
 | Standard cells per lane at ZMax 128, macros apart          | at most 700   | 1,206 (missed)   | `make synth`    |
 | Worst setup slack at 320 MHz, ZMax 128, before placement   | at least 0    | +118 ps          | `make synth`    |
 | Routed at ZMax 32, router DRC and slack at both corners    | clean         | not run          | `make pnr`      |
 
-The synthesis at ZMax 128 has 154,337 standard cells and 182 macros. The
+The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
+and every RTL frame is bit-exact against the fixed-point model. The synthesis
+at ZMax 128 has 154,337 standard cells and 182 macros. The
 throughput figure is the steady-state interval between status beats of six
 back-to-back frames with early termination off.
 
