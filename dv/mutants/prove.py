@@ -9,6 +9,8 @@ mutated copy to gate/ of a work folder, and eqy must end in DONE (PASS).
 """
 
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -26,8 +28,7 @@ def main():
     if not proofs:
         raise SystemExit("waivers.tsv lists no equivalence proof")
 
-    failed = 0
-    for proof in proofs:
+    def prove(proof):
         row = rows[proof["id"]]
         work = pathlib.Path(args.build) / f"m{int(row['id']):02d}"
         shutil.rmtree(work, ignore_errors=True)
@@ -37,13 +38,18 @@ def main():
         for wrapper in (HERE / "eqy").glob("*.sv"):
             shutil.copy2(wrapper, work)
 
+        # Macros and cells as black boxes for units that hold RAMs
+        library = pathlib.Path(os.environ["FLOW_HOME"]) / "platforms/asap7/lib/NLDM"
+        (work / "liberty").mkdir()
+        for pattern in ("fakeram*.lib", "fakeregfile*.lib", "asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib"):
+            for lib in library.glob(pattern):
+                (work / "liberty" / lib.name).symlink_to(lib)
+
         path = work / "gate" / "rtl" / row["file"]
         lines = path.read_text().splitlines(keepends=True)
         index = int(row["line"]) - 1
         if lines[index].strip() != row["old"]:
-            print(f"{row['id']:>3} line gone")
-            failed += 1
-            continue
+            return row, "line gone"
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         path.write_text("".join(lines))
@@ -51,8 +57,13 @@ def main():
         result = subprocess.run(["eqy", "-f", proof["proof"]], cwd=work,
                                 capture_output=True, text=True)
         passed = result.returncode == 0 and "DONE (PASS" in result.stdout
-        failed += not passed
-        print(f"{row['id']:>3} {row['file']}:{row['line']} {'proved' if passed else 'not proved'}")
+        return row, "proved" if passed else "not proved"
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(len(proofs)) as pool:
+        for row, verdict in pool.map(prove, proofs):
+            failed += verdict != "proved"
+            print(f"{row['id']:>3} {row['file']}:{row['line']} {verdict}")
     print(f"{len(proofs) - failed} passed, {failed} failed")
     raise SystemExit(1 if failed else 0)
 
