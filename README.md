@@ -66,8 +66,10 @@ register header for software is in `sw/`.
 ## Build and test
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Icarus Verilog, gcc and Python 3.11 with NumPy. `make synth` and `make pnr`
-also need the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
+eqy, Icarus Verilog, gcc and Python 3.11 with NumPy. `make elab`,
+`make equivalence`, `make synth` and `make pnr` also need the OpenROAD flow
+with the ASAP7 platform in `$FLOW_HOME`, whose libraries give the macros and
+cells as black boxes.
 
 | Command         | What it runs                                                      |
 |-----------------|-------------------------------------------------------------------|
