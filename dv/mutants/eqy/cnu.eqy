@@ -1,3 +1,7 @@
+# -----------------------------------------------------------------------------
+# cnu.eqy : check-node equivalence of a surviving mutant
+# -----------------------------------------------------------------------------
+
 [options]
 
 [gold]

@@ -1,3 +1,7 @@
+# -----------------------------------------------------------------------------
+# lanes.eqy : lane datapath equivalence of surviving mutants
+# -----------------------------------------------------------------------------
+
 [options]
 
 [gold]

@@ -1,3 +1,7 @@
+# -----------------------------------------------------------------------------
+# rot.eqy : rotator equivalence of a surviving mutant
+# -----------------------------------------------------------------------------
+
 [options]
 
 [gold]
