@@ -115,6 +115,8 @@ back-to-back frames with early termination off.
   the compressed message storage needs the read-side rebuild.
 - The scoreboard proof of `make formal` is bounded at 22 cycles. k-induction
   and abc pdr did not converge on the harness, so no unbounded proof exists.
+  The proof covers the issue, write-back and verdict logic of `kvr_sched`,
+  not its edge fetch or frame control, which only the unit testbench checks.
 - `make pnr` (layout at ZMax 32) and the gate-level Icarus run of the
   synthesized netlist from unknown state have not been run.
 - Mutant 24 of `dv/mutants/mutants.tsv` survives and is waived without a
