@@ -121,8 +121,9 @@ back-to-back frames with early termination off.
   synthesized netlist from unknown state have not been run.
 - Mutant 24 of `dv/mutants/mutants.tsv` survives and is waived without a
   proof. Its extra loop pass writes past the end of two arrays, which is
-  equivalent by inspection, but an eqy run on `kvr_cnu` with its macro
-  black boxes has not been set up.
+  equivalent by inspection. The eqy setup for `kvr_cnu` at ZMax 16
+  (`dv/mutants/eqy/cnu.eqy`) splits into tens of thousands of partitions and
+  proved about 2,200 of them in 25 minutes before it was stopped.
 - The record memories at ZMax 128 tile into 109 `fakeregfile_32x46` macros,
   most of whose rows are unused. Macro area is counted apart from the cell
   target but is larger than it needs to be.
