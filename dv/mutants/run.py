@@ -35,6 +35,14 @@ def load(path):
 
 
 def run_row(row, build, limit):
+    try:
+        return run_copy(row, build, limit)
+    finally:
+        # Each copy holds its own simulator builds, so free the disk as rows end
+        shutil.rmtree(build / f"m{int(row['id']):02d}", ignore_errors=True)
+
+
+def run_copy(row, build, limit):
     work = build / f"m{int(row['id']):02d}"
     shutil.rmtree(work, ignore_errors=True)
     src = work / "src"
