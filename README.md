@@ -87,7 +87,8 @@ cells as black boxes.
 | `make synth`    | Synthesis at ZMax 128                                             |
 | `make pnr`      | Place and route at ZMax 32 from the same config and SDC           |
 
-Build products go to `build/`.
+Build products go to `build/`. `make ci` needs about 10 GB of free disk
+for its simulator builds.
 
 ## Measured results
 
