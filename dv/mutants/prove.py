@@ -15,7 +15,7 @@ import pathlib
 import shutil
 import subprocess
 
-from run import HERE, ROOT, TABLE, WAIVERS, load
+from run import HERE, ROOT, TABLE, WAIVERS, apply_mutation, load
 
 
 def main():
@@ -45,14 +45,8 @@ def main():
             for lib in library.glob(pattern):
                 (work / "liberty" / lib.name).symlink_to(lib)
 
-        path = work / "gate" / "rtl" / row["file"]
-        lines = path.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
+        if not apply_mutation(work / "gate" / "rtl", row):
             return row, "line gone"
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        path.write_text("".join(lines))
 
         result = subprocess.run(["eqy", "-f", proof["proof"]], cwd=work,
                                 capture_output=True, text=True)

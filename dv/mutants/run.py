@@ -34,6 +34,19 @@ def load(path):
     return [dict(zip(head, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
+def apply_mutation(rtl, row):
+    """Replaces the row's line in the copy under rtl; False when it is gone."""
+    path = rtl / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
 def run_row(row, build, limit):
     try:
         return run_copy(row, build, limit)
@@ -54,14 +67,8 @@ def run_copy(row, build, limit):
         else:
             shutil.copy2(item, src / name)
 
-    path = src / "rtl" / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not apply_mutation(src / "rtl", row):
         return row, "line gone", ""
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
 
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-F",
                            str(src / "rtl" / "kvr_top.f"), "--top-module", "kvr_top"],
@@ -73,7 +80,7 @@ def run_copy(row, build, limit):
     if kind == "unit":
         command = ["make", "-C", str(src / "dv" / "unit" / name), "test", f"BUILD={work / 'build'}"]
     else:
-        command = ["make", "-C", str(src / "dv" / "tb"), "test", f"CASES={name}",
+        command = ["make", "-C", str(src / "dv" / "tb"), "test", f"CASE={name}",
                    f"BUILD={work / 'build'}"]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
