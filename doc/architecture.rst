@@ -440,7 +440,21 @@ record memory holds min1, min2 and idx of every lane per layer. It is written
 in R5 of the layer's last edge and read in R2 of every edge of its next visit.
 The slot record memory holds the same and the sign product, written in the same
 cycle and read in W0 of every write step. No access to either memory ever
-waits. The write banks take one register-file macro, because their read
+waits.
+
+At ZMax 128 each record memory is ZMax times about 20 bits wide, so the number
+of macros is set by its width and not by its depth. The old record memory
+tiles into 53 and the slot record memory into 56 ``fakeregfile_32x46`` macros,
+of which only 12 and 3 of the 32 rows are used. The two memories cannot share
+macros, because both are read in every cycle of a busy decode (R2 and W0) and
+a register file has one read port. A one-port ``fakeram`` macro cannot take
+the record write in R5, which meets a read of the next layer in the same
+cycle. Of the ASAP7 macros with a read and a write port, the 32 x 46 register
+file has the smallest area per bit of width (about 2.2 square micrometres,
+against 3.7 for the 64 x 64 and 4.4 for the 128 x 64 register file), so the
+unused rows cost no area that another macro would save. Holding the records
+in flops instead would remove the macros but add 36,864 flops at ZMax 128,
+which is 288 cells per lane before any write or read multiplexer. The write banks take one register-file macro, because their read
 multiplexer costs more cells than the macro saves.
 
 A weight word holds eight consecutive edges of one iteration at word address
