@@ -208,7 +208,8 @@ stalls that read unless j comes at least Λ + 1 + k cycles after L's last read.
 This holds for the next layer and for the one after it, whose reads overlap L's
 write-back too. The edge order recommended in the Kinvara-LDPC Interface
 Specification, section 7.3, follows from this rule, and the test code generator
-applies it.
+applies it. The scoreboard rule is proved by k-induction for every state of a
+decode, as the Kinvara-LDPC Test Plan, section 2.3, describes.
 
 4.4 Early termination
 ---------------------

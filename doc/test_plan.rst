@@ -119,6 +119,64 @@ Case                        Content
 ``regs_access``             Directed register access script
 ==========================  ===================================================
 
+2.3 Formal proofs
+-----------------
+
+``make formal`` runs two SymbiYosys proofs at ZMax 16 with four columns,
+three layer slots and degree 4. The scoreboard proof connects
+``kvr_sched_issue``, ``kvr_sched_wback`` and ``kvr_sched_verdict`` to a free
+edge stream and to a model of ``kvr_cnu``. The stream follows the rules of a
+well-formed profile. A head entry stays until it is taken, no column repeats
+inside a layer, a layer ends at the largest degree, and nothing follows the
+final iteration or the end of the decode. The ``kvr_cnu`` model writes every
+step back in W3 with the column of its buffered read and sends layer checks and
+flip reports at fixed delays. A monitor numbers the layers and counts the open
+reads of every column. The stream proof shows that the prefetch queue of
+``kvr_sched_fetch`` presents such a stream for any table contents. The column
+rule is a profile rule, and a profile that breaks it is flagged as a profile
+error.
+
+The following table lists the proof tasks.
+
+======================  ===================  ==========================================
+Task                    Method               Checks
+======================  ===================  ==========================================
+Scoreboard ``prove``    Induction, length 2  No decode read of a column that is open
+                                             for another layer and no write-back
+                                             without an open read, in every state of
+                                             a decode
+Scoreboard ``bmc``      22 cycles            The same, and no write-back after the end
+                                             of the decode
+Scoreboard ``cover``    22 cycles            Slot reuse, a read released by the
+                                             write-back of its column, a discard with
+                                             open reads and five more points
+Stream ``prove``        Induction, length 2  Entries only between start and flush,
+                                             position, layer and iteration fields,
+                                             degree and iteration limits, head held
+                                             until taken
+Stream ``cover``        16 cycles            A full queue, a second iteration, a layer
+                                             of the largest degree
+======================  ===================  ==========================================
+
+The induction rests on helper invariants. Every pending column has exactly one
+write in flight, which belongs to its owner slot. That write is counted over
+the read positions of the open layer, the write steps of ready layers, the step
+register and the write pipeline. The layer order, the read register, the step
+register and the write-order check are tied to the slot states. The invariants
+that stay inside one unit are also assertions of ``kvr_sched_issue`` and
+``kvr_sched_wback``, so every simulation checks them.
+
+The proofs leave out the frame control of ``kvr_sched``, which is the frame
+accept, the copy into the APP memory, the final pass, the wait for the layer
+checks of a discarded decode and back-to-back decodes. Only the bounded task
+checks that no write-back follows the end of a decode, because an unbounded
+proof of it needs invariants that tie the verdict queues and their timing to
+the write-back order. The ``sched``
+unit testbench checks these parts against its expected read sequence and
+flags any write step or write-back without an open layer. The ``perf``,
+``test_et_short_codes`` and ``test_eight_profiles_et`` cases check them at the
+top level.
+
 3. Features
 ===========
 

@@ -276,6 +276,15 @@ module kvr_sched_issue #(
   assert_iter_order :
   assert property (issue |-> !et_en_i || (IterWidth + 2)'(ent_iter_i) <= (IterWidth + 2)'(verdicts_i) + 1
                    || !ent_first_i);
+
+  // Scoreboard invariants of the formal proof
+  for (genvar col = 0; col < Cols; col++) begin : g_assert_col
+    assert_pending_owner_held :
+    assert property (pending_q[col] |-> 32'(owner_q[col]) < Slots && !free_q[owner_q[col]]);
+  end
+  assert_read_pending :
+  assert property (rd_valid_q && !rd_q.fin |-> pending_q[rd_q.col] && owner_q[rd_q.col] == rd_q.slot
+                   && rd_q.slot == cur_slot_q && !free_q[cur_slot_q]);
 `endif
 
 endmodule

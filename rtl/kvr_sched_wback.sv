@@ -266,6 +266,53 @@ module kvr_sched_wback #(
   assert property (flush_i |-> !active_q);
   assert_no_read_during_write :
   assert property (issue_i |-> !(step_go && issue_slot_i == head_slot));
+
+  // Layer order and step invariants of the formal proof
+  assert_order_count :
+  assert property (32'(order_count_q) <= Slots
+                   && tail_q == head_q + OrderPtrWidth'(order_count_q));
+  for (genvar entry = 0; entry < OrderDepth; entry++) begin : g_assert_order
+    logic [SlotWidth-1:0] entry_slot;
+
+    assign entry_slot = order_q[head_q+OrderPtrWidth'(entry)];
+
+    // Only the newest layer in the order can still be reading
+    assert_order_ready :
+    assert property (32'(order_count_q) > entry + 1 |-> ready_q[entry_slot]);
+    for (genvar other = 0; other < entry; other++) begin : g_other
+      assert_order_distinct :
+      assert property (32'(order_count_q) > entry
+                       |-> entry_slot != order_q[head_q+OrderPtrWidth'(other)]);
+    end
+  end
+  assert_active_step :
+  assert property (active_q |-> order_count_q != '0 && step_q != '0
+                   && step_q <= last_pos_q[head_slot]
+                   && 32'(age_q[head_slot]) >= FinalizeDelay - 1);
+  assert_step_register :
+  assert property (out_valid_q |-> out_perm_q == perm_q[out_slot_q]
+                   && out_last_q == (out_step_q == last_pos_q[out_slot_q]));
+  assert_step_register_next :
+  assert property (out_valid_q && !out_last_q
+                   |-> active_q && head_slot == out_slot_q && step_q == out_step_q + PosWidth'(1));
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_assert_slot
+    logic in_order;
+
+    always_comb begin
+      in_order = 1'b0;
+      for (int entry = 0; entry < OrderDepth; entry++) begin
+        if (32'(order_count_q) > entry
+            && order_q[head_q+OrderPtrWidth'(entry)] == SlotWidth'(slot)) begin
+          in_order = 1'b1;
+        end
+      end
+    end
+
+    assert_ready_in_order :
+    assert property (ready_q[slot] |-> in_order);
+    assert_last_step_out_of_order :
+    assert property (out_valid_q && out_last_q && out_slot_q == SlotWidth'(slot) |-> !in_order);
+  end
 `endif
 
 endmodule

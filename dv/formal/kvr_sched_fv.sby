@@ -2,23 +2,39 @@
 # kvr_sched_fv.sby : no decode read of a column with a pending write
 # -----------------------------------------------------------------------------
 
-# Bounded proof of 22 cycles from reset. Neither abc pdr nor k-induction
-# converges on this harness, so the depth is the stated bound. Depth 24 also
-# passes but takes about seven minutes. The cover task shows that the bound
-# reaches a slot handed to a new layer after its last write-back (cycle 15),
-# a read right behind its column's write-back (cycle 14) and an
-# early-termination discard with open reads (cycle 17).
+# k-induction of length 2 proves the read and write-back properties for every
+# state of the decode. The harness invariants tie every pending bit to exactly
+# one write in flight of its owner slot, and the layer order, the read register
+# and the write-order check to the slot states. Without them abc pdr did not
+# converge within five minutes.
+#
+# Only the bounded task checks, to 22 cycles, that no write-back follows the
+# end of the decode. An unbounded proof of it needs invariants that tie the
+# verdict queues and their timing to the write-back order.
+#
+# The cover task reaches a slot handed to a new layer after its last write-back
+# (cycle 15), a read right behind its column's write-back (cycle 14), an
+# early-termination discard with open reads (cycle 17), all three slots in
+# flight while a layer writes (cycle 11), a read released by the write-back of
+# its column in the same cycle (cycle 13), two layers in the write pipeline
+# (cycle 13), a permuted write step (cycle 11) and a first read still waiting
+# when the decode ends (cycle 17).
 
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 2
 bmc: mode bmc
+bmc: depth 22
 cover: mode cover
-depth 22
+cover: depth 22
 
 [engines]
+prove: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
 
@@ -27,7 +43,9 @@ read_slang --no-synthesis-define --ignore-assertions --ignore-timing -I . \
   kvr_pkg.sv kvr_ram_pkg.sv kvr_ram_1r1w.sv \
   kvr_sched_issue.sv kvr_sched_wback.sv kvr_sched_verdict.sv \
   kvr_sched_fv_core.sv --top kvr_sched_fv_core
-read_verilog -formal kvr_sched_fv_top.v
+prove: read_verilog -formal kvr_sched_fv_top.v
+bmc: read_verilog -formal -DKVR_FV_BOUNDED kvr_sched_fv_top.v
+cover: read_verilog -formal kvr_sched_fv_top.v
 prep -top kvr_sched_fv_top
 
 [files]

@@ -4,7 +4,10 @@
 
 `include "kvr_typedef.svh"
 
-module kvr_sched_fv_core (
+module kvr_sched_fv_core #(
+    localparam int unsigned InvCount = 13,
+    localparam int unsigned CoverCount = 8
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -21,10 +24,12 @@ module kvr_sched_fv_core (
     input logic       et_en_i,
     input logic [4:0] final_iter_i,
 
-    output logic env_ok_o,
-    output logic hazard_o,
-    output logic orphan_o,
-    output logic [2:0] cover_o
+    output logic                  env_ok_o,
+    output logic                  hazard_o,
+    output logic                  orphan_o,
+    output logic                  run_o,
+    output logic [  InvCount-1:0] inv_o,
+    output logic [CoverCount-1:0] cover_o
 );
 
   localparam kvr_pkg::kvr_cfg_t Cfg = '{
@@ -112,7 +117,8 @@ module kvr_sched_fv_core (
       used_q  <= '0;
       hold_q  <= 1'b0;
     end else begin
-      hold_q <= ent_valid_i && !pop;
+      // The queue is flushed at the end of the decode
+      hold_q <= ent_valid_i && !pop && !dec_end;
       if (pop) begin
         pos_q  <= ent_last_i ? '0 : pos_q + 2'd1;
         used_q <= ent_last_i ? '0 : (ent_first ? 4'd0 : used_q) | (4'd1 << ent_col_i);
@@ -136,7 +142,9 @@ module kvr_sched_fv_core (
 
   // Legal streams: a head entry stays until taken, no column repeats inside a
   // layer, a layer ends at the largest degree, nothing after the final
-  // iteration or after the end of the decode, and fixed job options
+  // iteration or after the end of the decode, and fixed job options.
+  // kvr_sched_fetch_fv.sby proves all but the column rule for the prefetch
+  // queue.
   logic       stream_ok;
   logic [4:0] final_iter_q;
   logic       et_en_q;
@@ -397,6 +405,253 @@ module kvr_sched_fv_core (
   end
 
   assign env_ok_o = stream_ok;
+  assign run_o    = dec_run;
+
+  // ===========================================================================
+  // Proof invariants
+  // ===========================================================================
+
+  // Every column with a pending bit has exactly one write in flight, which
+  // belongs to the owner slot. A slot holds its writes as read positions while
+  // it reads, as write steps once ready, and then in the step register and
+  // the write pipeline. The read register holds the newest read, whose column
+  // reaches the buffer one cycle later.
+  localparam int unsigned Slots = 3;
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned StepAge = 5;
+
+  logic             layer_open;
+  logic [      1:0] cur_slot;
+  logic [      1:0] head_slot;
+  logic [      1:0] tail_slot;
+  logic [Slots-1:0] in_order;
+  logic [      1:0] list_pos [Slots][Degree];
+  logic [      1:0] read_col [Slots][Degree];
+  logic [      3:0] writes   [Slots][  Cols];
+  logic [      1:0] out_pos;
+  logic             dec_read;
+
+  assign layer_open = pos_q != '0;
+  assign cur_slot   = u_issue.cur_slot_q;
+  assign head_slot  = u_wback.order_q[u_wback.head_q];
+  assign tail_slot  = u_wback.order_q[u_wback.tail_q-2'd1];
+  assign out_pos    = u_wback.out_perm_q ? u_wback.list_rdata : u_wback.out_step_q;
+  assign dec_read   = rd_edge.valid && !rd_edge.fin;
+
+  always_comb begin
+    in_order = '0;
+    for (int entry = 0; entry < OrderDepth; entry++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (3'(entry) < u_wback.order_count_q
+            && u_wback.order_q[2'(u_wback.head_q + 2'(entry))] == 2'(slot)) begin
+          in_order[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int pos = 0; pos < Degree; pos++) begin
+        list_pos[slot][pos] = u_wback.perm_q[slot] ? u_wback.u_list.mem_q[slot*Degree+pos]
+                                                   : 2'(pos);
+        read_col[slot][pos] = (dec_read && rd_edge.slot == 2'(slot) && rd_edge.pos == 2'(pos))
+            ? rd_edge.col : buffer_col_q[slot][pos];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int col = 0; col < Cols; col++) begin
+        writes[slot][col] = '0;
+        if (layer_open && cur_slot == 2'(slot)) begin
+          for (int pos = 0; pos < Degree; pos++) begin
+            if (2'(pos) < pos_q && read_col[slot][pos] == 2'(col)) begin
+              writes[slot][col] = writes[slot][col] + 4'd1;
+            end
+          end
+        end else if (u_wback.ready_q[slot]) begin
+          for (int step = 0; step < Degree; step++) begin
+            if (2'(step) <= u_wback.last_pos_q[slot]
+                && !(u_wback.active_q && head_slot == 2'(slot) && 2'(step) < u_wback.step_q)
+                && read_col[slot][list_pos[slot][step]] == 2'(col)) begin
+              writes[slot][col] = writes[slot][col] + 4'd1;
+            end
+          end
+        end
+        if (u_wback.out_valid_q && u_wback.out_slot_q == 2'(slot)
+            && buffer_col_q[slot][out_pos] == 2'(col)) begin
+          writes[slot][col] = writes[slot][col] + 4'd1;
+        end
+        for (int stage = 0; stage < 3; stage++) begin
+          if (w_valid_q[stage] && w_slot_q[stage] == 2'(slot) && w_col_q[stage] == 2'(col)) begin
+            writes[slot][col] = writes[slot][col] + 4'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    inv_o = '1;
+
+    // Idle before the decode starts
+    if (!started_q) begin
+      inv_o[0] = !rd_edge.valid && w_valid_q == '0 && !u_wback.out_valid_q && !u_wback.active_q
+          && u_wback.order_count_q == '0 && u_issue.pending_q == '0 && (&u_issue.free_q)
+          && u_wback.ready_q == '0 && pos_q == '0 && used_q == '0 && chk_valid_q == '0
+          && flip_valid_q == '0;
+      for (int col = 0; col < Cols; col++) begin
+        inv_o[0] &= open_q[col] == '0;
+      end
+    end
+
+    // Write accounting and monitor counts
+    if (dec_run) begin
+      for (int col = 0; col < Cols; col++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          inv_o[1] &= writes[slot][col]
+              == 4'(u_issue.pending_q[col] && u_issue.owner_q[col] == 2'(slot));
+        end
+        inv_o[2] &= open_q[col] + 3'(dec_read && rd_edge.col == 2'(col))
+            == 3'(u_issue.pending_q[col]);
+      end
+    end
+
+    // Owner slot of a pending column is held
+    if (dec_run) begin
+      for (int col = 0; col < Cols; col++) begin
+        inv_o[3] &= !u_issue.pending_q[col]
+            || (u_issue.owner_q[col] < 2'(Slots) && !u_issue.free_q[u_issue.owner_q[col]]);
+      end
+    end
+
+    // Open layer is the newest in the layer order and holds the used columns
+    if (dec_run && layer_open) begin
+      inv_o[4] = cur_slot < 2'(Slots) && !u_issue.free_q[cur_slot] && !u_wback.ready_q[cur_slot]
+          && u_wback.order_count_q != '0 && tail_slot == cur_slot;
+      for (int col = 0; col < Cols; col++) begin
+        inv_o[4] &= used_q[col] == (u_issue.pending_q[col] && u_issue.owner_q[col] == cur_slot);
+      end
+    end
+
+    // Slot states
+    if (dec_run) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        inv_o[5] &= !u_wback.ready_q[slot] || (!u_issue.free_q[slot] && in_order[slot]);
+        inv_o[5] &= !in_order[slot] || !u_issue.free_q[slot];
+        inv_o[5] &= !in_order[slot] || u_wback.ready_q[slot]
+            || (layer_open && cur_slot == 2'(slot));
+      end
+    end
+
+    // Layer order entries are distinct slots
+    inv_o[6] = u_wback.order_count_q <= 3'(Slots)
+        && u_wback.tail_q == 2'(u_wback.head_q + 2'(u_wback.order_count_q));
+    for (int entry = 0; entry < OrderDepth; entry++) begin
+      if (3'(entry) < u_wback.order_count_q) begin
+        inv_o[6] &= u_wback.order_q[2'(u_wback.head_q + 2'(entry))] < 2'(Slots);
+        for (int other = 0; other < entry; other++) begin
+          inv_o[6] &= u_wback.order_q[2'(u_wback.head_q + 2'(entry))]
+              != u_wback.order_q[2'(u_wback.head_q + 2'(other))];
+        end
+      end
+      if (3'(entry + 1) < u_wback.order_count_q) begin
+        inv_o[6] &= u_wback.ready_q[u_wback.order_q[2'(u_wback.head_q + 2'(entry))]];
+      end
+    end
+
+    // Write steps of the head layer
+    if (u_wback.active_q) begin
+      inv_o[7] = u_wback.order_count_q != '0 && u_wback.ready_q[head_slot]
+          && u_wback.step_q != '0 && u_wback.step_q <= u_wback.last_pos_q[head_slot]
+          && 32'(u_wback.age_q[head_slot]) >= StepAge;
+    end
+
+    // Read register holds the newest read of the current slot
+    if (rd_edge.valid) begin
+      inv_o[8] = !rd_edge.fin && dec_run && rd_edge.slot == cur_slot && !u_issue.free_q[cur_slot]
+          && u_issue.pending_q[rd_edge.col] && u_issue.owner_q[rd_edge.col] == rd_edge.slot
+          && rd_edge.first == (rd_edge.pos == '0)
+          && (rd_edge.last ? (u_wback.ready_q[cur_slot] && u_wback.age_q[cur_slot] == '0
+                              && rd_edge.pos == u_wback.last_pos_q[cur_slot] && !layer_open)
+                           : (layer_open && pos_q == rd_edge.pos + 2'd1));
+    end
+
+    // Step register
+    if (dec_run && u_wback.out_valid_q) begin
+      inv_o[9] = u_wback.out_slot_q < 2'(Slots) && !u_issue.free_q[u_wback.out_slot_q]
+          && u_wback.out_perm_q == u_wback.perm_q[u_wback.out_slot_q]
+          && u_wback.out_step_q <= u_wback.last_pos_q[u_wback.out_slot_q]
+          && u_wback.out_last_q == (u_wback.out_step_q == u_wback.last_pos_q[u_wback.out_slot_q])
+          && (!u_wback.out_perm_q
+              || u_wback.list_rdata == u_wback.u_list.mem_q[u_wback.out_slot_q*Degree
+                                                          + u_wback.out_step_q])
+          && !(layer_open && cur_slot == u_wback.out_slot_q)
+          && !(rd_edge.valid && rd_edge.slot == u_wback.out_slot_q)
+          && (u_wback.out_last_q ? !in_order[u_wback.out_slot_q]
+                                 : (u_wback.active_q && head_slot == u_wback.out_slot_q
+                                    && u_wback.step_q == u_wback.out_step_q + 2'd1));
+    end
+
+    // Write pipeline
+    if (dec_run) begin
+      for (int stage = 0; stage < 3; stage++) begin
+        if (w_valid_q[stage]) begin
+          inv_o[10] &= w_slot_q[stage] < 2'(Slots) && !u_issue.free_q[w_slot_q[stage]]
+              && !(layer_open && cur_slot == w_slot_q[stage])
+              && !(rd_edge.valid && rd_edge.slot == w_slot_q[stage]);
+          if (w_last_q[stage]) begin
+            inv_o[10] &= !in_order[w_slot_q[stage]]
+                && !(u_wback.out_valid_q && u_wback.out_slot_q == w_slot_q[stage]);
+            for (int younger = 0; younger < stage; younger++) begin
+              inv_o[10] &= !(w_valid_q[younger] && w_slot_q[younger] == w_slot_q[stage]);
+            end
+          end
+        end
+      end
+    end
+
+    // Write orders of ready layers are permutations, and the order check
+    // state matches the open layer
+    if (dec_run) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (u_wback.ready_q[slot] && u_wback.perm_q[slot]) begin
+          for (int step = 0; step < Degree; step++) begin
+            if (2'(step) <= u_wback.last_pos_q[slot]) begin
+              inv_o[11] &= u_wback.u_list.mem_q[slot*Degree+step] <= u_wback.last_pos_q[slot];
+              for (int other = 0; other < step; other++) begin
+                inv_o[11] &= u_wback.u_list.mem_q[slot*Degree+step]
+                    != u_wback.u_list.mem_q[slot*Degree+other];
+              end
+            end
+          end
+        end
+      end
+      if (layer_open) begin
+        logic [Degree-1:0] seen;
+        logic              dup;
+        logic [       1:0] max;
+        seen = '0;
+        dup  = 1'b0;
+        max  = '0;
+        for (int pos = 0; pos < Degree; pos++) begin
+          if (2'(pos) < pos_q) begin
+            dup |= seen[u_wback.u_list.mem_q[cur_slot*Degree+pos]];
+            seen[u_wback.u_list.mem_q[cur_slot*Degree+pos]] = 1'b1;
+            if (u_wback.u_list.mem_q[cur_slot*Degree+pos] > max) begin
+              max = u_wback.u_list.mem_q[cur_slot*Degree+pos];
+            end
+          end
+        end
+        inv_o[11] &= u_issue.seen_q == seen && u_issue.dup_q == dup && u_issue.max_q == max;
+      end
+    end
+
+    // No read after the end of the decode
+    inv_o[12] = !ended_q || !rd_edge.valid;
+  end
 
   // ===========================================================================
   // Cover points
@@ -428,5 +683,14 @@ module kvr_sched_fv_core (
                                   || open_q[3] != '0);
   assign cover_o[2] = decode_read && !rd_edge.first && wb_prev_valid_q
       && wb_prev_col_q == rd_edge.col;
+
+  // Every slot in flight, a read released by the write-back of its column in
+  // the same cycle, two layers in the write pipeline, a permuted write step,
+  // a first read waiting when the decode ends
+  assign cover_o[3] = u_wback.order_count_q == 3'(Slots) && u_wback.active_q;
+  assign cover_o[4] = issue && u_issue.col_pending && u_issue.col_written;
+  assign cover_o[5] = w_valid_q[0] && w_valid_q[2] && w_slot_q[0] != w_slot_q[2];
+  assign cover_o[6] = wr_step.valid && u_wback.out_perm_q && wr_step.pos != u_wback.out_step_q;
+  assign cover_o[7] = dec_end && ent_valid_i && ent_first && !issue;
 
 endmodule
