@@ -154,12 +154,13 @@ module kvr_sched #(
       .host_req_i     (edge_req_i),
       .host_rsp_o     (edge_rsp_o),
       .start_i        (accept),
-      .base_i         (frame_i.prof.edge_base),
-      .count_i        (frame_i.prof.edge_count),
-      .cap_i          (frame_i.job.cap),
-      .cols_i         (frame_i.prof.cols),
-      .z_i            (frame_i.prof.z),
-      .layers_i       (frame_i.prof.layers),
+      .start_base_i   (frame_i.prof.edge_base),
+      .start_count_i  (frame_i.prof.edge_count),
+      .base_i         (copy_frame_q.prof.edge_base),
+      .cap_i          (copy_frame_q.job.cap),
+      .cols_i         (copy_frame_q.prof.cols),
+      .z_i            (copy_frame_q.prof.z),
+      .layers_i       (copy_frame_q.prof.layers),
       .flush_i        (dec_end),
       .ent_valid_o    (ent_valid),
       .ent_col_o      (ent_col),
@@ -326,18 +327,28 @@ module kvr_sched #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (dec_start) begin
-      dec_frame_q <= copy_frame_q;
-    end
+  logic dec_frame_clk;
+
+  kvr_icg u_dec_frame_gate (
+      .clk_i    (clk_i),
+      .en_i     (dec_start),
+      .test_en_i(1'b0),
+      .clk_o    (dec_frame_clk)
+  );
+
+  always_ff @(posedge dec_frame_clk) begin
+    dec_frame_q <= copy_frame_q;
   end
 
   // ===========================================================================
   // Frame handoff to kvr_egress
   // ===========================================================================
 
-  logic     fin_valid_q;
-  fin_job_t fin_job_q;
+  logic                fin_valid_q;
+  logic                result_clk;
+  logic [CapWidth-1:0] result_iters_q;
+  logic                result_converged_q;
+  logic                result_prof_err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,21 +360,33 @@ module kvr_sched #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (dec_end) begin
-      fin_job_q                  <= '0;
-      fin_job_q.job              <= dec_frame_q.job;
-      fin_job_q.prof             <= dec_frame_q.prof;
-      fin_job_q.slot             <= dec_frame_q.slot;
-      fin_job_q.result.iters     <= CapWidth'(verdict_iter) + CapWidth'(1);
-      fin_job_q.result.converged <= verdict_ok;
-      fin_job_q.result.len_err   <= dec_frame_q.len_err;
-      fin_job_q.result.prof_err  <= fetch_err || issue_err;
-    end
+  // The job, profile and slot come from dec_frame_q, which holds until the
+  // next decode start and so past the handoff. Only the result is captured.
+  kvr_icg u_result_gate (
+      .clk_i    (clk_i),
+      .en_i     (dec_end),
+      .test_en_i(1'b0),
+      .clk_o    (result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
+    result_iters_q     <= CapWidth'(verdict_iter) + CapWidth'(1);
+    result_converged_q <= verdict_ok;
+    result_prof_err_q  <= fetch_err || issue_err;
+  end
+
+  always_comb begin
+    fin_job_o                  = '0;
+    fin_job_o.job              = dec_frame_q.job;
+    fin_job_o.prof             = dec_frame_q.prof;
+    fin_job_o.slot             = dec_frame_q.slot;
+    fin_job_o.result.iters     = result_iters_q;
+    fin_job_o.result.converged = result_converged_q;
+    fin_job_o.result.len_err   = dec_frame_q.len_err;
+    fin_job_o.result.prof_err  = result_prof_err_q;
   end
 
   assign fin_valid_o = fin_valid_q;
-  assign fin_job_o   = fin_job_q;
 
   // ===========================================================================
   // Channel slot release
@@ -438,18 +461,25 @@ module kvr_sched #(
   assign start_wait_done = 32'(start_wait_q) >= StartWait;
   assign frame_ready_o   = frame_ready_q;
 
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      copy_frame_q <= frame_i;
-    end
+  logic copy_frame_clk;
+
+  kvr_icg u_copy_frame_gate (
+      .clk_i    (clk_i),
+      .en_i     (accept),
+      .test_en_i(1'b0),
+      .clk_o    (copy_frame_clk)
+  );
+
+  always_ff @(posedge copy_frame_clk) begin
+    copy_frame_q <= frame_i;
   end
 
-  // Read request to kvr_ingest, then the APP write one cycle later
-  logic                 copy_rd_valid_q;
-  logic [SlotWidth-1:0] copy_rd_slot_q;
-  logic [ ColWidth-1:0] copy_rd_col_q;
-  logic                 copy_wr_valid_q;
-  logic [ ColWidth-1:0] copy_wr_col_q;
+  // Read request to kvr_ingest, then the APP write one cycle later. No frame
+  // is accepted while the copy runs, so copy_frame_q still holds the slot.
+  logic                copy_rd_valid_q;
+  logic [ColWidth-1:0] copy_rd_col_q;
+  logic                copy_wr_valid_q;
+  logic [ColWidth-1:0] copy_wr_col_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -462,15 +492,14 @@ module kvr_sched #(
   end
 
   always_ff @(posedge clk_i) begin
-    copy_rd_slot_q <= copy_frame_q.slot;
-    copy_rd_col_q  <= copy_col_q;
-    copy_wr_col_q  <= copy_rd_col_q;
+    copy_rd_col_q <= copy_col_q;
+    copy_wr_col_q <= copy_rd_col_q;
   end
 
   always_comb begin
     copy_rd_o       = '0;
     copy_rd_o.valid = copy_rd_valid_q;
-    copy_rd_o.slot  = copy_rd_slot_q;
+    copy_rd_o.slot  = copy_frame_q.slot;
     copy_rd_o.col   = copy_rd_col_q;
     copy_wr_o       = '0;
     copy_wr_o.valid = copy_wr_valid_q;
@@ -481,9 +510,8 @@ module kvr_sched #(
   // Weight stream start
   // ===========================================================================
 
-  logic                           wt_start_valid_q;
-  logic [          EdgeWidth-1:0] wt_start_base_q;
-  logic [kvr_pkg::CountWidth-1:0] wt_start_count_q;
+  // The pulse follows the accept, when copy_frame_q holds the new range
+  logic wt_start_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -493,16 +521,11 @@ module kvr_sched #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    wt_start_base_q  <= EdgeWidth'(frame_i.prof.edge_base);
-    wt_start_count_q <= frame_i.prof.edge_count;
-  end
-
   always_comb begin
     wt_start_o            = '0;
     wt_start_o.valid      = wt_start_valid_q;
-    wt_start_o.edge_base  = wt_start_base_q;
-    wt_start_o.edge_count = wt_start_count_q;
+    wt_start_o.edge_base  = EdgeWidth'(copy_frame_q.prof.edge_base);
+    wt_start_o.edge_count = copy_frame_q.prof.edge_count;
   end
 
   // ===========================================================================

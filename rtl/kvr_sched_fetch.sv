@@ -20,8 +20,9 @@ module kvr_sched_fetch #(
     output edge_host_rsp_t host_rsp_o,
 
     input logic                            start_i,
+    input logic [  kvr_pkg::BaseWidth-1:0] start_base_i,
+    input logic [ kvr_pkg::CountWidth-1:0] start_count_i,
     input logic [  kvr_pkg::BaseWidth-1:0] base_i,
-    input logic [ kvr_pkg::CountWidth-1:0] count_i,
     input logic [   kvr_pkg::CapWidth-1:0] cap_i,
     input logic [  kvr_pkg::ColsWidth-1:0] cols_i,
     input logic [kvr_pkg::ZFieldWidth-1:0] z_i,
@@ -66,22 +67,20 @@ module kvr_sched_fetch #(
   // Frame parameters
   // ===========================================================================
 
-  logic [          CountWidth-1:0] base_q;
-  logic [          CountWidth-1:0] end_q;
-  logic [           IterWidth-1:0] final_iter_q;
-  logic [  kvr_pkg::ColsWidth-1:0] cols_q;
-  logic [kvr_pkg::ZFieldWidth-1:0] z_q;
-  logic [kvr_pkg::LayersWidth-1:0] layers_q;
+  // The frame fields other than the range end are held by kvr_sched from the
+  // cycle after start_i until the next start
+  logic                  end_clk;
+  logic [CountWidth-1:0] end_q;
 
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      base_q       <= CountWidth'(base_i);
-      end_q        <= CountWidth'(base_i) + count_i - CountWidth'(1);
-      final_iter_q <= IterWidth'(cap_i - kvr_pkg::CapWidth'(1));
-      cols_q       <= cols_i;
-      z_q          <= z_i;
-      layers_q     <= layers_i;
-    end
+  kvr_icg u_end_gate (
+      .clk_i    (clk_i),
+      .en_i     (start_i),
+      .test_en_i(1'b0),
+      .clk_o    (end_clk)
+  );
+
+  always_ff @(posedge end_clk) begin
+    end_q <= CountWidth'(start_base_i) + start_count_i - CountWidth'(1);
   end
 
   // ===========================================================================
@@ -91,6 +90,8 @@ module kvr_sched_fetch #(
   logic                        active_q;
   logic  [     CountWidth-1:0] ptr_q;
   logic  [      IterWidth-1:0] req_iter_q;
+  logic  [      IterWidth-1:0] req_iter_next;
+  logic                        final_iter;
   logic                        host_served_q;
   logic                        inflight_q;
   logic  [QueueCountWidth-1:0] count_q;
@@ -137,6 +138,9 @@ module kvr_sched_fetch #(
 
   // The pointer wraps at the end of the range into the next iteration and
   // stops after the last edge of the final iteration.
+  assign req_iter_next = req_iter_q + IterWidth'(1);
+  assign final_iter    = kvr_pkg::CapWidth'(req_iter_q) + kvr_pkg::CapWidth'(1) == cap_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q   <= 1'b0;
@@ -144,15 +148,15 @@ module kvr_sched_fetch #(
       req_iter_q <= '0;
     end else if (start_i) begin
       active_q   <= 1'b1;
-      ptr_q      <= CountWidth'(base_i);
+      ptr_q      <= CountWidth'(start_base_i);
       req_iter_q <= '0;
     end else if (flush_i) begin
       active_q <= 1'b0;
     end else if (fetch_go) begin
       if (at_end) begin
-        ptr_q      <= base_q;
-        req_iter_q <= req_iter_q + IterWidth'(1);
-        if (req_iter_q == final_iter_q) begin
+        ptr_q      <= CountWidth'(base_i);
+        req_iter_q <= req_iter_next;
+        if (final_iter) begin
           active_q <= 1'b0;
         end
       end else begin
@@ -196,13 +200,13 @@ module kvr_sched_fetch #(
   logic [LayerCountWidth-1:0] layer_total;
 
   assign push         = rsp_valid_q && !flush_i && !start_i;
-  assign col_bad      = 32'(table_rdata.col) >= 32'(cols_q);
-  assign shift_bad    = 32'(table_rdata.shift) >= 32'(z_q);
+  assign col_bad      = 32'(table_rdata.col) >= 32'(cols_i);
+  assign shift_bad    = 32'(table_rdata.shift) >= 32'(z_i);
   assign degree_full  = pos_q == PosWidth'(Cfg.MaxDegree - 1);
   assign layer_end    = table_rdata.last || degree_full || rsp_end_q;
   assign missing_last = layer_end && !table_rdata.last;
   assign layer_total  = layer_count_q + LayerCountWidth'(1);
-  assign count_bad    = rsp_end_q && (layer_total != LayerCountWidth'(layers_q));
+  assign count_bad    = rsp_end_q && (layer_total != LayerCountWidth'(layers_i));
 
   // Out-of-range fields are replaced by zero so the decode still completes
   always_comb begin
@@ -244,15 +248,28 @@ module kvr_sched_fetch #(
   // Prefetch queue
   // ===========================================================================
 
-  entry_t                     queue_q  [QueueDepth];
+  entry_t                     queue    [QueueDepth];
   logic   [QueuePtrWidth-1:0] wr_ptr_q;
   logic   [QueuePtrWidth-1:0] rd_ptr_q;
   entry_t                     head;
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[wr_ptr_q] <= entry;
+  // One clock gate per entry in place of a hold multiplexer per bit
+  for (genvar index = 0; index < QueueDepth; index++) begin : g_entry
+    logic   entry_clk;
+    entry_t entry_q;
+
+    kvr_icg u_icg (
+        .clk_i    (clk_i),
+        .en_i     (push && wr_ptr_q == QueuePtrWidth'(index)),
+        .test_en_i(1'b0),
+        .clk_o    (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= entry;
     end
+
+    assign queue[index] = entry_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,7 +295,7 @@ module kvr_sched_fetch #(
     end
   end
 
-  assign head            = queue_q[rd_ptr_q];
+  assign head            = queue[rd_ptr_q];
   assign ent_valid_o     = count_q != '0;
   assign ent_col_o       = head.col;
   assign ent_shift_o     = head.shift;

@@ -89,17 +89,32 @@ module kvr_wram #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic range_clk;
+
+  kvr_icg u_range_gate (
+      .clk_i    (clk_i),
+      .en_i     (start),
+      .test_en_i(1'b0),
+      .clk_o    (range_clk)
+  );
+
+  always_ff @(posedge range_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       base_edge_q <= '0;
       end_edge_q  <= '0;
-      edge_q      <= '0;
-      iter_q      <= '0;
-    end else if (start) begin
+    end else begin
       base_edge_q <= wt_start_i.edge_base;
       end_edge_q  <= EdgeWidth'(wt_start_i.edge_base + wt_start_i.edge_count - 1'b1);
-      edge_q      <= wt_start_i.edge_base;
-      iter_q      <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_q <= '0;
+      iter_q <= '0;
+    end else if (start) begin
+      edge_q <= wt_start_i.edge_base;
+      iter_q <= '0;
     end else begin
       edge_q <= edge_next;
       iter_q <= iter_next;
@@ -116,7 +131,7 @@ module kvr_wram #(
   logic                     prev_valid;
   logic  [MemAddrWidth-1:0] prev_addr;
   logic  [  CountWidth-1:0] prev_count;
-  word_t                    prev_head;
+  wt_t                      prev_head;
 
   logic                     cur_fetch;
   logic                     cur_grant;
@@ -124,7 +139,7 @@ module kvr_wram #(
   logic                     cur_valid;
   logic  [MemAddrWidth-1:0] cur_addr;
   logic  [  CountWidth-1:0] cur_count;
-  word_t                    cur_head;
+  wt_t                      cur_head;
 
   word_t                    mem_rdata;
 
@@ -133,6 +148,7 @@ module kvr_wram #(
 
   kvr_wram_stream #(
       .Cfg     (Cfg),
+      .wt_t    (wt_t),
       .word_t  (word_t),
       .Depth   (FifoDepth),
       .LastIter(Cfg.MaxIter - 2)
@@ -148,6 +164,7 @@ module kvr_wram #(
       .grant_i     (prev_grant),
       .rdata_i     (mem_rdata),
       .pop_i       (prev_pop),
+      .lane_i      (lane),
       .valid_o     (prev_valid),
       .head_o      (prev_head),
       .count_o     (prev_count)
@@ -155,6 +172,7 @@ module kvr_wram #(
 
   kvr_wram_stream #(
       .Cfg     (Cfg),
+      .wt_t    (wt_t),
       .word_t  (word_t),
       .Depth   (FifoDepth),
       .LastIter(Cfg.MaxIter - 1)
@@ -170,6 +188,7 @@ module kvr_wram #(
       .grant_i     (cur_grant),
       .rdata_i     (mem_rdata),
       .pop_i       (cur_pop),
+      .lane_i      (lane),
       .valid_o     (cur_valid),
       .head_o      (cur_head),
       .count_o     (cur_count)
@@ -330,9 +349,9 @@ module kvr_wram #(
   // Iteration 0 has no previous weight. It reads as zero so an unwritten
   // FIFO entry never reaches the check-node unit.
   always_ff @(posedge clk_i) begin
-    rd_wt_q      <= (iter_q == '0) ? '0 : prev_head[lane];
+    rd_wt_q      <= (iter_q == '0) ? '0 : prev_head;
     bank_waddr_q <= {rd_edge_i.slot, rd_edge_i.pos};
-    bank_wdata_q <= cur_head[lane];
+    bank_wdata_q <= cur_head;
   end
 
   // The bank write lands in R1, so a slot handed over in the cycle of its old

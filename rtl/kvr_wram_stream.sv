@@ -4,11 +4,14 @@
 
 module kvr_wram_stream #(
     parameter  kvr_pkg::kvr_cfg_t Cfg        = kvr_pkg::KvrDefaultCfg,
+    parameter  type               wt_t       = logic,
     parameter  type               word_t     = logic,
     parameter  int unsigned       Depth      = 4,
     parameter  int unsigned       LastIter   = Cfg.MaxIter - 1,
+    localparam int unsigned       WordEdges  = 8,
+    localparam int unsigned       LaneWidth  = 3,
     localparam int unsigned       IterWidth  = kvr_pkg::iter_w(Cfg),
-    localparam int unsigned       IndexWidth = kvr_pkg::edge_w(Cfg) - 3,
+    localparam int unsigned       IndexWidth = kvr_pkg::edge_w(Cfg) - LaneWidth,
     localparam int unsigned       AddrWidth  = IterWidth + IndexWidth,
     localparam int unsigned       CountWidth = $clog2(Depth + 1)
 ) (
@@ -23,15 +26,16 @@ module kvr_wram_stream #(
     input  logic                   grant_i,
     input  word_t                  rdata_i,
     input  logic                   pop_i,
+    input  logic  [ LaneWidth-1:0] lane_i,
     output logic                   valid_o,
-    output word_t                  head_o,
+    output wt_t                    head_o,
     output logic  [CountWidth-1:0] count_o
 );
 
   localparam int unsigned PtrWidth = $clog2(Depth);
 
-  if ((1 << PtrWidth) != Depth) begin : gen_bad_depth
-    $error("kvr_wram_stream needs a power-of-two depth");
+  if ((1 << PtrWidth) != Depth || $bits(word_t) != WordEdges * $bits(wt_t)) begin : gen_bad_depth
+    $error("kvr_wram_stream needs a power-of-two depth and words of eight weights");
   end
 
   // ===========================================================================
@@ -123,8 +127,25 @@ module kvr_wram_stream #(
     assign words[entry] = entry_q;
   end
 
+  // Head entry and lane in one and-or select, which maps to fewer cells than
+  // an entry multiplexer followed by a lane multiplexer
+  logic [    Depth-1:0] entry_select;
+  logic [WordEdges-1:0] lane_select;
+
+  always_comb begin
+    entry_select = '0;
+    entry_select[read_ptr_q] = 1'b1;
+    lane_select = '0;
+    lane_select[lane_i] = 1'b1;
+    head_o = '0;
+    for (int index = 0; index < Depth; index++) begin
+      for (int lane = 0; lane < WordEdges; lane++) begin
+        head_o |= words[index][lane] & {$bits(wt_t) {entry_select[index] && lane_select[lane]}};
+      end
+    end
+  end
+
   assign valid_o = count_q > CountWidth'(returned_q);
-  assign head_o  = words[read_ptr_q];
   assign count_o = count_q;
 
   // ===========================================================================
