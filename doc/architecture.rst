@@ -118,10 +118,17 @@ with a few adders and term selects.
 A column held in rotation r stores natural bit (j + r) mod Z in lane j. Reading
 it for a circulant of shift s applies the rotation δ = (s - r) mod Z, so lane i
 receives natural bit (i + s) mod Z, and the write-back leaves the column in
-rotation s. The final pass applies δ = (Z - r) mod Z. ``kvr_rot`` computes
-out[i] = in[(i + δ) mod Z] for i < Z with two log-depth shifters (one by δ and
-one by δ - Z) and a per-lane merge, so no modulo or divide is applied to a
-signal. The copy of a new frame clears the rotation of every column it writes.
+rotation s. The final pass applies δ = (Z - r) mod Z. The copy of a new frame
+clears the rotation of every column it writes.
+
+``kvr_rot`` computes out[i] = in[(i + δ) mod Z] for i < Z, and no modulo or
+divide is applied to a signal. The shift is split as δ = 8q + f. Because Z is a
+multiple of 8, one fine rotation by f over all ZMax lanes is shared by two
+coarse rotations modulo ZMax, a direct one by 8q and a wrap one by 8q - Z. Lane
+i takes the direct result when i + δ < Z and the wrap result otherwise. Each
+level of the three rotations selects one of the shifts 0, 1 and 2 times a power
+of three, and the last level of the wrap rotation is merged into the per-lane
+select.
 
 4. Decoding schedule
 ====================

@@ -36,8 +36,9 @@ Unit        Builds and runs               Checks
 ==========  ============================  ===============================================
 ``ram``     Behavioral and macro tiling,  RAM wrappers, macro tiling in depth and width,
             seeds 1 and 7                 clock gate glitch freedom
-``rot``     z128_a8, z32_a8, z256_a8,     Every shift of every legal Z, lanes at and
-            z128_a7, z128_a9              above Z unchanged
+``rot``     z16_a8, z32_a8, z64_a8,       Every shift of every legal Z, lanes at and
+            z128_a8, z256_a8, z128_a7,    above Z unchanged
+            z128_a9
 ``wram``    w4, w6, w8                    Weight streams in issue order, write banks,
                                           host read-modify-write during decoding,
                                           reset in a frame

@@ -9,7 +9,7 @@ SEED  ?= 1
 JOBS  ?= $(shell nproc)
 
 # Builds named z<ZMax>_a<AppWidth>
-CONFIGS := z128_a8 z32_a8 z256_a8 z128_a7 z128_a9
+CONFIGS := z128_a8 z16_a8 z32_a8 z64_a8 z256_a8 z128_a7 z128_a9
 
 zmax  = $(patsubst z%,%,$(word 1,$(subst _, ,$(1))))
 width = $(patsubst a%,%,$(word 2,$(subst _, ,$(1))))

@@ -104,9 +104,6 @@ module tb_kvr_rot;
 
   task automatic sweep(int z);
     kvr_rot_req_t request;
-    if (z > Lanes) begin
-      return;
-    end
     $display("z %0d: deltas 0 to %0d", z, z - 1);
     for (int delta = 0; delta < z; delta++) begin
       request.data  = random_column();
@@ -136,6 +133,7 @@ module tb_kvr_rot;
 
   initial begin
     int unsigned  seed;
+    int unsigned  expected;
     kvr_rot_req_t flush;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -145,12 +143,11 @@ module tb_kvr_rot;
     failed = 0;
     $display("kvr_rot: ZMax %0d, AppWidth %0d, seed %0d", Lanes, Cfg.AppWidth, seed);
 
-    sweep(16);
-    sweep(24);
-    sweep(40);
-    sweep(128);
-    if (Lanes != 128) begin
-      sweep(Lanes);
+    // Every legal Z with every delta
+    expected = 0;
+    for (int z = 16; z <= Lanes; z += 8) begin
+      sweep(z);
+      expected += z;
     end
 
     // Corners at z = 16 and at ZMax
@@ -164,15 +161,18 @@ module tb_kvr_rot;
       repeat_check(z, ShiftWidth'($urandom_range(0, z - 1)));
     end
 
+    // Three checks per repeated request
+    expected += 3 * (4 + 64);
+
     // Flush the pipeline
     flush.data  = random_column();
     flush.delta = '0;
     flush.z     = ZWidth'(16);
     repeat (Latency) step(flush, 1'b0, 1'b0);
 
-    if (passed == 0) begin
+    if (passed + failed != expected) begin
       failed++;
-      $display("FAIL no check ran");
+      $display("FAIL %0d checks ran, %0d expected", passed + failed - 1, expected);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
