@@ -117,6 +117,17 @@ Case                        Content
                             tail
 ``test_shared_ranges``      Profiles naming overlapping edge ranges
 ``test_random``             Random profiles, orders, weights, caps and SNRs
+``test_weight_sweep``       Every weight and offset against magnitudes at the
+                            rounding, clamp and saturation points, read
+                            through probe columns
+``test_ingest_sweep``       Every container value in every byte position
+``test_rotation_sweep``     Z of 16, 24, 40, 120, ZMax - 8 and ZMax, shifts 0,
+                            1, Z - 1 and wrapping differences, degree 32
+``test_partial_beats``      Every partial ``m_axis_tkeep`` value
+``test_reload_decoding``    Refused writes while the profile decodes and while
+                            its result is held, neighbour reload
+``test_reset_idle``         Reset with nothing in flight, then each kind of
+                            first-cycle access
 ``regs_access``             Directed register access script
 ==========================  ===================================================
 

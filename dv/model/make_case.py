@@ -12,8 +12,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from kvr_model import (Config, Edge, decode, data_beats, status_word,  # noqa: E402
-                       MAX_ITER)
+from kvr_model import (Config, Edge, Profile, decode, data_beats,  # noqa: E402
+                       status_word, MAX_ITER, MAX_LAYERS, MAX_EDGES,
+                       LLR_MIN, LLR_MAX, STREAM_BYTES)
 import kvr_codegen as cg  # noqa: E402
 from kvr_case import (Case, beats_of, job_word, OKAY, SLVERR, prof_addr,  # noqa: E402
                       edge_addr, weight_addr, PROF_Z, PROF_LAYERS, PROF_COLS,
@@ -1417,6 +1418,594 @@ def test_random(args, rng):
         specs.append((p, int(rng.integers(1, 13)), bool(rng.random() < 0.5),
                       beats))
     case.run_jobs(specs)
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Weighting sweep
+# =============================================================================
+
+# Probe layers pair a magnitude column X with a probe column T. T's update is
+# +-f(w, o, |X|), and T's channel LLR is set to minus that value or one below,
+# so its decision lands on 0 or 1 and any error of one step flips it.
+PAIR_LAYERS = 12
+SWEEP_CAPS = (1, 2, 3, 32)
+
+
+def weighting_value(cfg, w, o, m):
+    """Weighted magnitude before the clamp."""
+    return ((w * m + (1 << (cfg.frac_bits - 1))) >> cfg.frac_bits) - o
+
+
+def weighting_result(cfg, w, o, m):
+    return min(31, max(0, weighting_value(cfg, w, o, m)))
+
+
+def magnitude_points(rng, cfg, w, offsets, low, high, slots):
+    """Magnitudes in [low, high] where a weighting slip shows, most telling
+    first, cut or padded to the slot count."""
+    frac = cfg.frac_bits
+    half = 1 << (frac - 1)
+    rounded = [(w * m + half) >> frac for m in range(high + 1)]
+    steps = []
+    levels = [1 << k for k in range(5, cfg.weight_width + cfg.app_width)]
+    for o in offsets:
+        for level in [1 + o, 31 + o, 32 + o] + levels:
+            first = next((m for m in range(high + 1) if rounded[m] >= level),
+                         None)
+            if first is not None:
+                steps += [first - 1, first]
+
+    # w * m at a rounding tie or just below it
+    ties = [m for m in range(low, high + 1)
+            if (w * m) % (2 * half) in (half - 1, half)]
+    ties = [ties[k] for k in rng.permutation(len(ties))]
+
+    points = []
+    for m in [high, high - 1, low, low + 1] + steps + ties:
+        if low <= m <= high and m not in points:
+            points.append(m)
+    points = points[:slots]
+    while len(points) < slots:
+        points.append(int(rng.integers(low, high + 1)))
+    return points
+
+
+def sweep_shift(rng, z):
+    return int(rng.choice([0, 1, z - 1, int(rng.integers(z))]))
+
+
+def pair_profile(rng, z, base):
+    """Twelve layers of two entries, a magnitude column and a probe column."""
+    columns = [int(c) for c in rng.permutation(2 * PAIR_LAYERS)]
+    edges = []
+    layout = []
+    for j in range(PAIR_LAYERS):
+        entries = [('x', columns[2 * j], sweep_shift(rng, z)),
+                   ('t', columns[2 * j + 1], sweep_shift(rng, z))]
+        if rng.random() < 0.5:
+            entries.reverse()
+        order = [int(k) for k in rng.permutation(2)]
+        roles = {}
+        for k, (role, col, shift) in enumerate(entries):
+            roles[role] = (col, shift, base + len(edges))
+            edges.append(Edge(col, shift, k == 1, order[k]))
+        layout.append(roles)
+    cols = 2 * PAIR_LAYERS
+    return Profile(z, PAIR_LAYERS, cols, cols, base, edges), layout
+
+
+def ladder_profile(rng, z, base, pumps, probes):
+    """Pump layers that raise column X to any magnitude up to M, then probe
+    layers of X and one probe column each."""
+    cols = 1 + pumps + probes
+    columns = [int(c) for c in rng.permutation(cols)]
+    x = columns[0]
+    edges = []
+    layout = []
+    for j in range(pumps + probes):
+        role = 'd' if j < pumps else 't'
+        entries = [('x', x, sweep_shift(rng, z)),
+                   (role, columns[1 + j], sweep_shift(rng, z))]
+        if rng.random() < 0.5:
+            entries.reverse()
+        order = [int(k) for k in rng.permutation(2)]
+        roles = {}
+        for k, (name, col, shift) in enumerate(entries):
+            roles[name] = (col, shift, base + len(edges))
+            edges.append(Edge(col, shift, k == 1, order[k]))
+        layout.append(roles)
+    return Profile(z, pumps + probes, cols, cols, base, edges), layout
+
+
+def probe_llr(cfg, llr, probe, row, z, signed_m, w, o, variant):
+    """Channel LLR of the probe bit read by the given check row."""
+    col, shift, _ = probe
+    sign = -1 if signed_m < 0 else 1
+    r = weighting_result(cfg, w, o, abs(signed_m))
+    bit = (row + shift) % z
+    llr[col, bit] = -sign * r - variant
+    return col * z + bit
+
+
+def pair_frame(rng, cfg, z, layout, probes):
+    """Frame for twelve (w, o) probes, each against its own magnitudes."""
+    llr = np.zeros((2 * PAIR_LAYERS, z), dtype=np.int64)
+    planned = []
+    for roles, (w, o) in zip(layout, probes):
+        points = magnitude_points(rng, cfg, w, [o], 0, 32, z // 2)
+        rows = rng.permutation(z)
+        x_col, x_shift, _ = roles['x']
+        for slot, m in enumerate(points):
+            for variant in (0, 1):
+                row = int(rows[2 * slot + variant])
+                negative = m == 32 or (m > 0 and rng.random() < 0.5)
+                signed_m = -m if negative else m
+                llr[x_col, (row + x_shift) % z] = signed_m
+                position = probe_llr(cfg, llr, roles['t'], row, z, signed_m,
+                                     w, o, variant)
+                planned.append((position, variant))
+    return beats_of(llr.reshape(-1)), planned
+
+
+def ladder_terms(rng, signed_m, pumps, app_max):
+    """Channel LLR of X and pump amounts that sum to the signed magnitude."""
+    sign = -1 if signed_m < 0 else 1
+    m = abs(signed_m)
+    if m == app_max and rng.random() < 0.5:
+        # overshoot, the APP saturates on the way up
+        return sign * 31, [sign * 31] * pumps
+    start = int(rng.integers(max(0, m - 31 * pumps), min(m, 31) + 1))
+    left = m - start
+    terms = []
+    for k in range(pumps):
+        low = max(0, left - 31 * (pumps - k - 1))
+        amount = int(rng.integers(low, min(31, left) + 1))
+        terms.append(sign * amount)
+        left -= amount
+    assert left == 0
+    return sign * start, terms
+
+
+def ladder_frame(rng, cfg, z, layout, pumps, w, offsets):
+    """Frame for one weight and several offsets against large magnitudes."""
+    app_max = cfg.app_max
+    cols = 1 + len(layout)
+    llr = np.zeros((cols, z), dtype=np.int64)
+    points = magnitude_points(rng, cfg, w, offsets, 33, app_max, z // 2)
+    x_col = layout[0]['x'][0]
+    bits = rng.permutation(z)
+    planned = []
+    for slot, m in enumerate(points):
+        for twin in (0, 1):
+            b = int(bits[2 * slot + twin])
+            signed_m = -m if rng.random() < 0.5 else m
+            start, terms = ladder_terms(rng, signed_m, pumps, app_max)
+            llr[x_col, b] = start
+            for roles, amount in zip(layout[:pumps], terms):
+                row = (b - roles['x'][1]) % z
+                d_col, d_shift, _ = roles['d']
+                llr[d_col, (row + d_shift) % z] = amount
+            for j, (roles, o) in enumerate(zip(layout[pumps:], offsets)):
+                variant = (twin + j) % 2
+                row = (b - roles['x'][1]) % z
+                position = probe_llr(cfg, llr, roles['t'], row, z, signed_m,
+                                     w, o, variant)
+                planned.append((position, variant))
+    return beats_of(llr.reshape(-1)), planned
+
+
+def check_plan(job, planned, what):
+    # The plan follows the arithmetic rules directly, so a mismatch means the
+    # model departs from them or a probe has lost its sensitivity.
+    bits = job.result['bits']
+    wrong = [position for position, want in planned if bits[position] != want]
+    if wrong:
+        raise RuntimeError(f'{what}: the reference model misses the planned '
+                           f'decision on {len(wrong)} of {len(planned)} probe '
+                           f'bits, first at bit {wrong[0]}')
+
+
+@test
+def test_weight_sweep(args, rng):
+    case = new_case(args, 'test_weight_sweep: every weight and offset at the '
+                    'rounding and clamp edges')
+    cfg = case.cfg
+    z = lifting(args, args.zmax)
+    app_max = cfg.app_max
+    pumps = -(-(app_max - 31) // 31)
+    probes = 8 if pumps <= MAX_LAYERS - 8 else 4
+    weights, offsets = cg.wild_weights(rng, cfg)
+    one = cfg.weight_one
+
+    # pair profiles 0 to 3, ladder profiles 4 to 7, the first ending at 511
+    stride = 2 * PAIR_LAYERS
+    pair_layouts = []
+    ladder_layouts = []
+    for p in range(8):
+        base = MAX_EDGES - stride * (p + 1)
+        if p < 4:
+            profile, layout = pair_profile(rng, z, base)
+            pair_layouts.append(layout)
+            iterations = max(SWEEP_CAPS)
+        else:
+            profile, layout = ladder_profile(rng, z, base, pumps, probes)
+            ladder_layouts.append(layout)
+            # X passes the pumps at weight 1.0 and keeps its value in the
+            # probe layers at weight 0
+            for roles in layout:
+                e = roles['x'][2]
+                weights[0, e] = one if 'd' in roles else 0
+                offsets[0, e] = 0 if 'd' in roles else offsets[0, e]
+            iterations = 1
+        case.load_profile(p, profile, weights, offsets, iterations)
+
+    # every weight with every offset
+    pairs = [(w, o) for w in range(cfg.weight_mask + 1) for o in range(8)]
+    pairs = [pairs[k] for k in rng.permutation(len(pairs))]
+    pair_jobs = [pairs[k:k + PAIR_LAYERS]
+                 for k in range(0, len(pairs), PAIR_LAYERS)]
+    pair_jobs[-1] += pairs[:PAIR_LAYERS - len(pair_jobs[-1])]
+    # Below Z = 64 the lanes hold the clamp edges of only two offsets
+    per_job = probes if z >= 64 else 2
+    ladder_jobs = [(w, list(range(k, k + per_job)))
+                   for w in range(cfg.weight_mask + 1)
+                   for k in range(0, 8, per_job)]
+    ladder_jobs = [ladder_jobs[k] for k in rng.permutation(len(ladder_jobs))]
+
+    rounds = max(-(-len(pair_jobs) // 4), -(-len(ladder_jobs) // 4))
+    for index in range(rounds):
+        case.comment(f'round {index}')
+        plans = []
+        for slot, probe_set in enumerate(pair_jobs[4 * index:4 * index + 4]):
+            layout = pair_layouts[slot]
+            cap = SWEEP_CAPS[(index + slot) % len(SWEEP_CAPS)]
+            for roles, (w, o) in zip(layout, probe_set):
+                e = roles['t'][2]
+                case.wr(weight_addr(cap - 1, e), w | (o << 8), OKAY)
+            beats, planned = pair_frame(rng, cfg, z, layout, probe_set)
+            plans.append((slot, cap, beats, planned))
+        for slot, (w, offset_set) in enumerate(
+                ladder_jobs[4 * index:4 * index + 4]):
+            layout = ladder_layouts[slot]
+            for roles, o in zip(layout[pumps:], offset_set):
+                case.wr(weight_addr(0, roles['t'][2]), w | (o << 8), OKAY)
+            beats, planned = ladder_frame(rng, cfg, z, layout, pumps, w,
+                                          offset_set)
+            plans.append((4 + slot, 1, beats, planned))
+        jobs = [case.submit(p, cap, False, resp=OKAY)
+                for p, cap, _, _ in plans]
+        case.attach(jobs, [beats for _, _, beats, _ in plans])
+        for job, (p, cap, _, planned) in zip(jobs, plans):
+            check_plan(job, planned, f'round {index} profile {p}')
+            case.queue_job(job)
+        case.drain()
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Ingest sweep
+# =============================================================================
+
+@test
+def test_ingest_sweep(args, rng):
+    case = new_case(args, 'test_ingest_sweep: every container value in every '
+                    'byte of a beat, read back exactly')
+    cfg = case.cfg
+    z = lifting(args, args.zmax)
+    profile, layout = pair_profile(rng, z, 0)
+    weights, offsets = cg.plain_weights(cfg)
+    case.load_profile(0, profile, weights, offsets, 1)
+
+    # T's update is f(1.0, 0, |X|) = |X|, so X can cancel the saturated T
+    # to 0 or to -1. Either check is skipped where it needs |X| = 32.
+    wanted = [[] for _ in range(STREAM_BYTES)]
+    for byte in range(STREAM_BYTES):
+        for container in range(-128, 128):
+            value = min(LLR_MAX, max(LLR_MIN, container))
+            for variant in (0, 1):
+                if abs(value + variant) <= 31:
+                    wanted[byte].append((container, variant))
+        wanted[byte] = [wanted[byte][k]
+                        for k in rng.permutation(len(wanted[byte]))]
+
+    specs = []
+    plans = []
+    while any(wanted):
+        containers = np.zeros((2 * PAIR_LAYERS, z), dtype=np.int64)
+        planned = []
+        for roles in layout:
+            x_col, x_shift, _ = roles['x']
+            t_col, t_shift, _ = roles['t']
+            for row in range(z):
+                t_bit = (row + t_shift) % z
+                pool = wanted[t_bit % STREAM_BYTES]
+                if pool:
+                    container, variant = pool.pop()
+                else:
+                    container = int(rng.integers(-128, 128))
+                    variant = int(rng.integers(2))
+                value = min(LLR_MAX, max(LLR_MIN, container))
+                if abs(value + variant) > 31:
+                    variant = 1 - variant
+                x = -(value + variant)
+                if x == 31:
+                    x = int(rng.integers(31, 128))
+                containers[x_col, (row + x_shift) % z] = x
+                containers[t_col, t_bit] = container
+                planned.append((t_col * z + t_bit, variant))
+        specs.append((0, 1, False, beats_of(containers.reshape(-1))))
+        plans.append(planned)
+
+    for start in range(0, len(specs), 8):
+        chunk = specs[start:start + 8]
+        jobs = [case.submit(p, cap, et_en, resp=OKAY)
+                for p, cap, et_en, _ in chunk]
+        case.attach(jobs, [beats for *_, beats in chunk])
+        for job, planned in zip(jobs, plans[start:start + 8]):
+            check_plan(job, planned, 'ingest sweep')
+            case.queue_job(job)
+        case.drain()
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Rotation sweep
+# =============================================================================
+
+def rotation_code(rng, layers, cols, z):
+    """Every column in every layer, with shift sequences that step across
+    the wrap from Z-1 to 0 and back."""
+    specials = [0, z - 1, 1, z - 1, 0, 1, 2, z - 2, z // 2, 0]
+    shifts = {}
+    for c in range(cols):
+        for r in range(layers):
+            if c < len(specials):
+                shifts[(r, c)] = specials[(3 * c + r) % len(specials)]
+            else:
+                shifts[(r, c)] = int(rng.integers(z))
+    return cg.Code(layers, cols, z, shifts)
+
+
+def rotation_slips(profile, weights, offsets, llr, cap, cfg):
+    """Entries whose shift, one step off either way, leaves every result of
+    these frames unchanged."""
+    nominal = decode(profile, weights, offsets, llr, cap, False, cfg).bits
+    blind = []
+    for k, edge in enumerate(profile.edges):
+        seen = False
+        for step in (1, -1):
+            edge.shift = (edge.shift + step) % profile.z
+            bits = decode(profile, weights, offsets, llr, cap, False, cfg).bits
+            edge.shift = (edge.shift - step) % profile.z
+            seen = seen or not np.array_equal(bits, nominal)
+        if not seen:
+            blind.append(k)
+    return blind
+
+
+@test
+def test_rotation_sweep(args, rng):
+    case = new_case(args, 'test_rotation_sweep: shifts 0, 1, Z-1 and random '
+                    'at Z from 16 to ZMax')
+    legal = list(range(16, args.zmax + 1, 8))
+    sizes = []
+    for z in (16, 24, 40, 120, args.zmax, args.zmax - 8, 64, 88):
+        if z in legal and z not in sizes:
+            sizes.append(z)
+    while len(sizes) < 8:
+        sizes.append(int(rng.choice(legal)))
+    sizes = sizes[:8]
+    weights, offsets = cg.trained_weights(rng, case.cfg)
+    cap = 3
+
+    # profile 0 has two layers of degree 32, the others four of degree 10
+    loader = Loader(case)
+    codes = []
+    for p, z in enumerate(sizes):
+        layers, cols = (2, 32) if p == 0 else (4, 10)
+        code = rotation_code(rng, layers, cols, z)
+        order = cg.random_order(rng, code) if p % 2 else cg.natural_order(code)
+        profile = cg.make_profile(code, loader.next_base, order)
+        profile.info_cols = profile.cols
+        loader.load_profile(p, profile, (weights, offsets), 8)
+        codes.append(code)
+
+    # frames of plain noise keep every lane sensitive to its neighbours
+    frames = []
+    for p, code in enumerate(codes):
+        llr = rng.integers(-40, 40, size=(4, code.cols * code.z))
+        profile, w, o = case.snapshot(p)
+        blind = rotation_slips(profile, w, o, llr[:3], cap, case.cfg)
+        if blind:
+            raise RuntimeError(f'profile {p}: a shift slip on entries {blind} '
+                               'would go unseen')
+        frames.append([beats_of(row) for row in llr])
+
+    # back-to-back jobs change Z at every step
+    orders = [list(range(8)), [7, 0, 6, 1, 5, 2, 4, 3],
+              [int(p) for p in rng.permutation(8)],
+              [0, 4, 1, 5, 2, 6, 3, 7]]
+    for index, order in enumerate(orders):
+        specs = []
+        for p in order:
+            beats = frames[p][index]
+            if index < 3:
+                specs.append((p, cap, False, beats))
+            else:
+                specs.append((p, 8, True, beats))
+        case.run_jobs(specs)
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Partial last data beats
+# =============================================================================
+
+@test
+def test_partial_beats(args, rng):
+    case = new_case(args, 'test_partial_beats: every tkeep of a last data '
+                    'beat')
+    legal = list(range(16, args.zmax + 1, 8))
+    loader = Loader(case)
+    codes = []
+    for eighths in range(1, 8):
+        shapes = [(z, info) for z in legal for info in range(1, 45)
+                  if info * z % 64 == 8 * eighths]
+        z, info = shapes[int(rng.integers(len(shapes)))]
+        rows = int(rng.integers(2, 5))
+        code = cg.random_code(rng, rows, info + rows, z, col_degree=1)
+        loader.load(eighths - 1, code, cg.trained_weights(rng, case.cfg), 4)
+        codes.append(code)
+    specs = []
+    for index in range(2):
+        for p in rng.permutation(len(codes)):
+            beats = frames_for(rng, codes[p], 1, 3.0)[0]
+            specs.append((int(p), 4, index == 1, beats))
+    case.run_jobs(specs)
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Refused reload during decoding
+# =============================================================================
+
+@test
+def test_reload_decoding(args, rng):
+    case = new_case(args, 'test_reload_decoding: refused reload while the '
+                    'profile decodes and its result is held')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 8, 24, z)
+    spare = cg.random_code(rng, 3, 10, lifting(args, args.zmax // 2))
+    weights = cg.wild_weights(rng, case.cfg)
+    loader = Loader(case)
+    loader.load(0, code, weights, MAX_ITER)
+    loader.load(1, spare, cg.trained_weights(rng, case.cfg), MAX_ITER)
+    base = case.prof[0][PROF_BASE]
+    count = case.prof[0][PROF_COUNT]
+    decoding, output = 4, 8
+
+    def refused():
+        for index in range(7):
+            value = 1 if index == PROF_VALID else case.prof[0][index]
+            case.wr(prof_addr(0, index), value, SLVERR)
+        for e in (base, base + count // 2, base + count - 1):
+            case.wr(edge_addr(e), 0, SLVERR)
+            for t in (0, 17, MAX_ITER - 1):
+                case.wr(weight_addr(t, e), 0x0700, SLVERR)
+        case.rd(prof_addr(0, PROF_VALID))
+        case.rd(edge_addr(base + count - 1))
+        case.rd(weight_addr(0, base))
+
+    case.comment('two long jobs on profile 0, output held')
+    case.sinkhold(12000)
+    jobs = [case.submit(0, MAX_ITER, False, resp=OKAY) for _ in range(2)]
+    case.attach(jobs, frames_for(rng, code, 2, 1.0))
+    for job in jobs:
+        case.queue_job(job)
+    case.mark('hold_start')
+    case.poll(REG_STATUS, decoding, decoding)
+    case.mark('refused_decoding')
+    refused()
+
+    # profile 1 starts at the entry after profile 0, so its weights share
+    # memory words with entries that decoding fetches
+    case.comment('profile 1 reloaded while profile 0 decodes')
+    fresh = cg.random_code(rng, 3, 10, lifting(args, args.zmax // 2))
+    loader.next_base = base + count
+    loader.load(1, fresh, cg.wild_weights(rng, case.cfg), 4)
+
+    case.comment('first result held, second frame decoding')
+    case.poll(REG_STATUS, output, output)
+    case.mark('refused_held')
+    refused()
+    case.mark('refused_held_done')
+    case.drain()
+
+    case.comment('profile 1 and then profile 0 decode with their own weights')
+    case.run_jobs(jobs_on(1, 4, False, frames_for(rng, fresh, 2, 3.0)))
+    case.wr(prof_addr(0, PROF_Z), z, OKAY)
+    case.wr(prof_addr(0, PROF_VALID), 1, OKAY)
+    case.run_jobs(jobs_on(0, 6, True, frames_for(rng, code, 2, 3.5)))
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Reset while idle
+# =============================================================================
+
+@test
+def test_reset_idle(args, rng):
+    case = new_case(args, 'test_reset_idle: reset with nothing in flight, an '
+                    'access in the first cycle after release')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 3, 10, z)
+    weights = cg.trained_weights(rng, case.cfg)
+    cap = 4
+
+    def busy_state():
+        Loader(case).load(0, code, weights, cap)
+        case.enable_irq(0x1F)
+        case.submit(0, 0, False, resp=SLVERR)
+        case.run_jobs(jobs_on(0, cap, True, frames_for(rng, code, 2, 3.5)))
+        case.wait(4)
+        case.irq(1)
+
+    def reset_values():
+        for addr in (REG_QUEUE, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE,
+                     *COUNTER_REGS):
+            case.rd(addr)
+        for p in (0, 7):
+            for index in range(7):
+                case.rd(prof_addr(p, index))
+        case.irq(0)
+
+    busy_state()
+    case.comment('write and read together in the first cycle')
+    case.reset(1)
+    case.wrrd(REG_IRQ_ENABLE, 0x1F, REG_IRQ_ENABLE)
+    reset_values()
+
+    busy_state()
+    case.comment('read alone in the first cycle')
+    case.reset(3)
+    case.rd(REG_IRQ_STATUS)
+    reset_values()
+
+    busy_state()
+    case.comment('descriptor write alone in the first cycle')
+    case.reset(2)
+    case.wr(prof_addr(0, PROF_Z), z, OKAY)
+    case.rd(prof_addr(0, PROF_Z))
+    reset_values()
+
+    busy_state()
+    case.comment('submission in the first cycle is refused, VALID was reset')
+    case.reset(1)
+    case.submit(0, cap, False, resp=SLVERR)
+    case.rd(REG_CNT_SUB_REF)
+    case.rd(REG_IRQ_STATUS)
+
+    case.comment('a second reset right after edge 1, then a frame from the '
+                 'release')
+    case.reset(1)
+    case.wait(1)
+    case.reset(1)
+    frame = frames_for(rng, code, 1, 3.5)[0]
+    queue_input(case, frame)
+    case.rd(REG_ID)
+    reset_values()
+    Loader(case).load(0, code, weights, cap)
+    job = case.submit(0, cap, False, resp=OKAY)
+    case.attach([job], [frame])
+    case.queue_job(job, inputs=False)
+    case.drain()
     case.finish()
     return case
 

@@ -67,6 +67,12 @@ module kvr_tb_checks (
     return (addr & ~17'h3) == (register & ~17'h3);
   endfunction
 
+  function automatic logic [63:0] kept_bytes(logic [7:0] keep);
+    logic [63:0] mask;
+    for (int i = 0; i < 8; i++) mask[8*i+:8] = {8{keep[i]}};
+    return mask;
+  endfunction
+
   logic        [                16:0] write_addr;
   logic        [                16:0] read_addr;
   bit                                 irq_due;
@@ -172,6 +178,15 @@ module kvr_tb_checks (
         end else if (m_axis_tvalid && m_axis_tready && m_axis_tlast && irq_enable[kvr_pkg::IrqJobDone]
                      && enable_age >= 2) begin
           irq_wait <= IrqLatency;
+        end
+
+        // Bytes of a data beat outside tkeep hold no decided bits and are 0
+        if (m_axis_tvalid && m_axis_tready && !m_axis_tlast) begin
+          kvr_tb_pkg::check((m_axis_tdata & ~kept_bytes(m_axis_tkeep)) == '0, $sformatf(
+                            "data beat %016h keep %02h: bytes outside tkeep not 0",
+                            m_axis_tdata,
+                            m_axis_tkeep
+                            ));
         end
 
         // Every status beat belongs to the oldest accepted job
