@@ -20,7 +20,7 @@ LINT_BUILDS := 128 32
 # CI entry
 # =============================================================================
 
-ci: lint elab test formal coverage mutants
+ci: lint elab test formal coverage mutants params
 
 # =============================================================================
 # Lint

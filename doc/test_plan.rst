@@ -19,8 +19,8 @@ register value, output beat and status beat comes from the model and never
 from the design. Protocol checks on the top-level ports run in every case.
 
 ``make test`` runs the unit tests and the top-level CI case set.
-``make -C dv/coverage coverage`` runs the same tests on builds instrumented
-for coverage, merges the data and checks it against section 5.
+``make coverage`` runs the same tests on builds instrumented for coverage,
+merges the data and checks it against section 5.
 
 2. Tests
 ========
@@ -130,6 +130,16 @@ Case                        Content
                             first-cycle access
 ``regs_access``             Directed register access script
 ==========================  ===================================================
+
+``make params``, which the CI runs, builds the top-level testbench at ZMax 32,
+64 and 256, AppWidth 7 and 9 and WeightWidth 4 and 8, each with the other
+fields at their defaults. Every build runs ``test_eight_profiles_et``, whose 24
+frames decode on trained weights per edge with early termination on, off and
+mixed, and ``test_weights_per_edge``, whose eight frames decode on wild and
+trained weights per edge and iteration. Every build also runs
+``test_weight_sweep``, ``test_ingest_sweep`` and ``test_regs``, because the
+weighting, the input saturation and the capability registers depend on the
+build's widths. Every case compares every output bit with the model.
 
 2.3 Formal proofs
 -----------------
@@ -273,8 +283,8 @@ Lifting sizes and profiles     1, 3     rot, cnu    ``test_z16_shifts``,        
                                                     ``test_eight_profiles``,    ``cov_job_z_max``,
                                                     ``test_profile_switch``     ``cov_job_largest_code``,
                                                                                 ``cov_eight_profiles_used``
-Build parameters               3        all         ``make params``, outside    None, builds of section 2.1
-                                                    the CI
+Build parameters               3        all         ``make params``, section    None, builds of section 2.1
+                                                    2.2
 =============================  =======  ==========  ==========================  =====================================
 
 4. Cover points
@@ -387,27 +397,41 @@ Cover point                     Event
 5. Coverage
 ===========
 
-Every unit testbench and the top-level testbench are built with Verilator line
-and user coverage (``--coverage-line``, ``--coverage-user``) from their own
-source lists, and the top-level build adds ``--coverage-expr`` for section 4.2.
-Testbench code is not instrumented. Each run writes its own data file, and
-``verilator_coverage`` merges them. Figures count the RTL in ``rtl/`` only and
-take the union over all builds and instances.
+Every unit testbench and the top-level testbench are built and run by their
+own Makefiles with ``COVERAGE=1``, which adds Verilator line and user coverage
+(``--coverage-line``, ``--coverage-user``). The top-level build also adds
+``--coverage-expr`` and binds the port cover points of section 4.1. Testbench
+code is not instrumented. Each run writes its own data file, and
+``make coverage`` merges them with ``verilator_coverage``.
 
-A line is covered when the block that holds it ran. A branch is one arm of an
-``if``, ``case`` or conditional operator. Continuous assignments carry no line
-point, so their conditions are tracked by the expression points of section
-4.2 only.
+The figures are taken with the standard tools. ``verilator_coverage
+--write-info`` writes the line and branch points of the merged data as an lcov
+trace file, lcov keeps the files in ``rtl/`` and applies the exclusions, and
+``lcov --summary`` gives the percentages. A line is covered when a point on it
+was hit in any build or instance. Every point on a line that holds more than
+one point counts as a branch, so the arms of each ``if``, ``case`` and
+conditional operator are branches, and a point that several instances or
+builds hold counts once for each. Expression points are not counted in either
+figure.
 
-Code is left out of the figures only through ``dv/coverage/exclusions.txt``,
-where every row gives the file, the lines or a pattern and a written reason.
-The report lists every exclusion. The coverage target is met when all of the
-following hold:
+Cover points are read from the sources annotated by ``verilator_coverage
+--annotate-points``. A port cover point is found by its label, and an RTL
+point of section 4.2 by the file, the expression and, where given, the source
+line listed in ``dv/coverage/cover_points.txt``. A name counts as hit when the
+sum over its points and instances is above zero.
 
-* Every build and every run of the unit and top-level tests passes.
+Code is left out of the figures only through ``dv/coverage/exclusions.lcovrc``,
+an lcov configuration file in which each exclusion is a line pattern or a
+range between a start and a stop pattern, with a written reason. lcov reports
+the number of lines and points it suppressed. The coverage target is met when
+all of the following hold:
+
+* Every build and every run of the unit and top-level tests passes and writes
+  its data file.
 * At least 90% of the RTL's lines and at least 90% of its branches are
   covered.
-* Every cover point of section 4 is hit at least once.
+* Every cover point of section 4 is present in the data and hit at least once.
 
-A missing data file, an unreadable line of the data or of the exclusion list,
-or an exclusion that matches no line counts as a failure.
+A missing data file, a cover point that is not in the data, a summary line
+that cannot be read, an exclusion pattern that matches no line, or a start or
+stop pattern without its partner counts as a failure.

@@ -4,7 +4,9 @@
 
 `verilator_config
 
-// Only the RTL is measured, and instrumenting the testbenches slows the builds
+// Only the RTL is measured, and instrumenting the testbenches slows the builds.
+// Unit testbench sources are also named relative to their own folder.
 coverage_off -file "*/dv/unit/*"
 coverage_off -file "*/dv/tb/*"
 coverage_off -file "*/dv/macros/*"
+coverage_off -file "tb_*"

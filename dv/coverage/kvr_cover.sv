@@ -59,6 +59,28 @@ module kvr_cover (
   endclocking
 
   // ===========================================================================
+  // Coverage data file
+  // ===========================================================================
+
+  // The cases of one build run in parallel from one folder, so each case sets
+  // its own file name, <case>.dat in KVR_COV_DIR, through the Verilator
+  // runtime. The data are written when the simulation ends.
+  initial begin
+    string case_dir;
+    string file_name;
+    int    start;
+
+    if ($value$plusargs("case=%s", case_dir)) begin
+      start = 0;
+      for (int i = 0; i < case_dir.len(); i++) begin
+        if (case_dir[i] == "/") start = i + 1;
+      end
+      file_name = {`KVR_COV_DIR, "/", case_dir.substr(start, case_dir.len() - 1), ".dat"};
+      $c("Verilated::threadContextp()->coverageFilename(", file_name, ");");
+    end
+  end
+
+  // ===========================================================================
   // Write transactions
   // ===========================================================================
 

@@ -10,6 +10,7 @@ JOBS            ?= $(shell nproc)
 
 CONFIG          ?= z128_a8_w6
 PARAMS          := z32_a8_w6 z64_a8_w6 z256_a8_w6 z128_a7_w6 z128_a9_w6 z128_a8_w4 z128_a8_w8
+PARAMS_CASES    := test_eight_profiles_et,test_weights_per_edge,test_weight_sweep,test_ingest_sweep,test_regs
 
 # One case only: make test CASE=test_worder [SEED=3 SRC_GAP=20 SINK_STALL=50]
 CASE            ?=
@@ -20,15 +21,23 @@ SINK_STALL      ?=
 # A smaller ACCURACY_FRAMES (400) gives a short check of the full run
 ACCURACY_FRAMES ?= 4000
 
+# COVERAGE=1 instruments the build and binds the cover points, and each case
+# writes <case>.dat into the coverage folder of its build
+COVERAGE        ?=
+
 RTL_F           := $(ROOT)/rtl/kvr_top.f
 SOURCES         := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh $(ROOT)/rtl/*.f) \
-                   $(wildcard $(TB)/*.sv $(TB)/*.f $(TB)/*.vlt)
+                   $(wildcard $(TB)/*.sv $(TB)/*.f $(TB)/*.vlt) \
+                   $(if $(COVERAGE),$(wildcard $(ROOT)/dv/coverage/*.sv $(ROOT)/dv/coverage/*.vlt))
 
 # Lint of the design is the lint target's job, so its warnings do not stop a
 # test build. Testbench warnings are waived only in kvr_tb.vlt.
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal \
                    --x-assign unique --x-initial unique --timescale 1ns/1ps \
                    --top-module kvr_tb -j $(JOBS)
+
+COVERAGE_FLAGS  := --coverage-line --coverage-user --coverage-expr \
+                   $(ROOT)/dv/coverage/cov.vlt $(ROOT)/dv/coverage/kvr_cover.sv
 
 RUN             := $(PYTHON) $(TB)/kvr_run.py --build $(BUILD) --jobs $(JOBS)
 RUN_ONE         := $(if $(CASE),--only $(CASE)) $(if $(SEED),--seed $(SEED)) \
@@ -45,7 +54,7 @@ field            = $(patsubst $(1)%,%,$(filter $(1)%,$(subst _, ,$(2))))
 build: $(BUILD)/$(CONFIG)/Vkvr_tb
 
 $(BUILD)/%/Vkvr_tb: $(SOURCES)
-	@mkdir -p $(BUILD)/$*
+	@mkdir -p $(BUILD)/$*$(if $(COVERAGE), $(BUILD)/$*/coverage)
 	@echo "build: $* (ZMax $(call field,z,$*), AppWidth $(call field,a,$*), WeightWidth $(call field,w,$*))"
 	@verilator $(VERILATOR_FLAGS) \
 	  +define+KVR_ZMAX=$(call field,z,$*) \
@@ -53,6 +62,7 @@ $(BUILD)/%/Vkvr_tb: $(SOURCES)
 	  +define+KVR_WEIGHT_WIDTH=$(call field,w,$*) \
 	  -Mdir $(BUILD)/$* -o Vkvr_tb \
 	  $(TB)/kvr_tb.vlt -F $(RTL_F) -F $(TB)/kvr_tb.f \
+	  $(if $(COVERAGE),$(COVERAGE_FLAGS) '+define+KVR_COV_DIR="$(BUILD)/$*/coverage"') \
 	  > $(BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$*/build.log; echo "build: $* failed"; exit 1; }
 	@grep -c '^%Warning' $(BUILD)/$*/build.log | sed 's/^/build: warnings /' || true
@@ -67,11 +77,14 @@ test: $(BUILD)/$(CONFIG)/Vkvr_tb
 perf: $(BUILD)/$(CONFIG)/Vkvr_tb
 	@$(RUN) perf --sim $< --config $(CONFIG)
 
+# Each build runs a multi-frame case with early termination on over trained
+# weights per edge, one with wild and trained weights per edge, the weighting
+# and ingest sweeps and the register map
 params: $(foreach c,$(PARAMS),$(BUILD)/$(c)/Vkvr_tb)
 	@status=0; for c in $(PARAMS); do \
 	  echo "params: $$c"; \
 	  $(RUN) smoke --sim $(BUILD)/$$c/Vkvr_tb --config $$c \
-	    --only smoke,test_weights_per_edge || status=1; \
+	    --only $(PARAMS_CASES) || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "params: all configurations passed"; \
 	else echo "params: failed"; fi; exit $$status

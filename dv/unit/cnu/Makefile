@@ -7,6 +7,13 @@ BUILD ?= $(ROOT)/build/cnu
 SEEDS ?= 1 2 3
 CODES ?= 12
 
+# COVERAGE=1 instruments the RTL, and each run writes a .dat file beside its
+# log. A run without its data file counts as one failure.
+COVERAGE ?=
+COV_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(ROOT)/dv/coverage/cov.vlt)
+COV_FILE  = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+COV_CHECK = $(if $(COVERAGE),if [ ! -s $(1) ]; then echo "$(2): no coverage data"; failed=$$((failed + 1)); fi;)
+
 # Builds as ZMax:AppWidth:WeightWidth
 CONFIGS := 128:8:6 16:7:4 32:9:8 16:9:6
 
@@ -41,7 +48,7 @@ build:
 	  zmax=$${config%%:*}; rest=$${config#*:}; app=$${rest%%:*}; weight=$${rest#*:}; \
 	  dir=$(BUILD)/z$${zmax}_a$${app}_w$${weight}; \
 	  rm -rf $$dir; mkdir -p $$dir; \
-	  verilator $(VERILATOR_FLAGS) -Mdir $$dir -o tb -j 4 \
+	  verilator $(VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $$dir -o tb -j 4 \
 	    +define+KVR_ZMAX=$$zmax +define+KVR_APP_WIDTH=$$app +define+KVR_WEIGHT_WIDTH=$$weight \
 	    $(SOURCES) > $$dir/build.log 2>&1 & \
 	done; \
@@ -65,7 +72,8 @@ test: build
 	  for seed in $(SEEDS); do \
 	    log=$$dir/run_$$seed.log; \
 	    $$dir/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed +codes=$(CODES) \
-	      > $$log 2>&1; \
+	      $(call COV_FILE,$$dir/run_$$seed.dat) > $$log 2>&1; \
+	    $(call COV_CHECK,$$dir/run_$$seed.dat,$$name seed $$seed) \
 	    line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	    if [ -n "$$line" ]; then \
 	      echo "$$name seed $$seed: $$line"; \

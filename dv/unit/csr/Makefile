@@ -7,6 +7,13 @@ BUILD ?= $(ROOT)/build/unit/csr
 SEEDS ?= 1 2 3
 JOBS  ?= $(shell nproc)
 
+# COVERAGE=1 instruments the RTL, and each run writes a .dat file beside its
+# log. A run without its data file counts as one failure.
+COVERAGE ?=
+COV_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(ROOT)/dv/coverage/cov.vlt)
+COV_FILE  = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+COV_CHECK = $(if $(COVERAGE),if [ ! -s $(1) ]; then echo "$(2): no coverage data"; failed=$$((failed + 1)); fi;)
+
 # Builds as ZMax:WeightWidth
 CONFIGS := 128:6 32:4 256:8
 
@@ -31,13 +38,14 @@ test:
 	  zmax=$${config%%:*}; width=$${config##*:}; \
 	  dir=$(BUILD)/z$${zmax}_w$${width}; \
 	  mkdir -p $$dir; \
-	  if verilator $(VERILATOR_FLAGS) -Mdir $$dir -o tb \
+	  if verilator $(VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $$dir -o tb \
 	      +define+KVR_ZMAX=$$zmax +define+KVR_WEIGHT_WIDTH=$$width \
 	      $(SOURCES) > $$dir/build.log 2>&1; then \
 	    for seed in $(SEEDS); do \
 	      log=$$dir/run_s$$seed.log; \
 	      $$dir/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	        > $$log 2>&1; \
+	        $(call COV_FILE,$$dir/run_s$$seed.dat) > $$log 2>&1; \
+	      $(call COV_CHECK,$$dir/run_s$$seed.dat,ZMax $$zmax WeightWidth $$width seed $$seed) \
 	      line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	      if [ -n "$$line" ]; then \
 	        echo "ZMax $$zmax WeightWidth $$width seed $$seed: $$line"; \

@@ -7,6 +7,13 @@ BUILD ?= $(ROOT)/build/unit/ingest
 SEEDS ?= 1 2 3
 JOBS  ?= $(shell nproc)
 
+# COVERAGE=1 instruments the RTL, and each run writes a .dat file beside its
+# log. A run without its data file counts as one failure.
+COVERAGE ?=
+COV_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(ROOT)/dv/coverage/cov.vlt)
+COV_FILE  = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+COV_CHECK = $(if $(COVERAGE),if [ ! -s $(1) ]; then echo "$(2): no coverage data"; failed=$$((failed + 1)); fi;)
+
 # Builds by ZMax
 CONFIGS := 128 32 256
 
@@ -31,12 +38,13 @@ test:
 	for zmax in $(CONFIGS); do \
 	  dir=$(BUILD)/z$${zmax}; \
 	  mkdir -p $$dir; \
-	  if verilator $(VERILATOR_FLAGS) -Mdir $$dir -o tb +define+KVR_ZMAX=$$zmax \
+	  if verilator $(VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $$dir -o tb +define+KVR_ZMAX=$$zmax \
 	      $(SOURCES) > $$dir/build.log 2>&1; then \
 	    for seed in $(SEEDS); do \
 	      log=$$dir/run_s$$seed.log; \
 	      $$dir/tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	        > $$log 2>&1; \
+	        $(call COV_FILE,$$dir/run_s$$seed.dat) > $$log 2>&1; \
+	      $(call COV_CHECK,$$dir/run_s$$seed.dat,ZMax $$zmax seed $$seed) \
 	      line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	      if [ -n "$$line" ]; then \
 	        echo "ZMax $$zmax seed $$seed: $$line"; \

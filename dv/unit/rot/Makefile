@@ -8,6 +8,12 @@ BUILD ?= $(ROOT)/build/unit/rot
 SEED  ?= 1
 JOBS  ?= $(shell nproc)
 
+# COVERAGE=1 instruments the RTL, and each run writes a .dat file beside its
+# log. A run without its data file counts as one failure.
+COVERAGE ?=
+COV_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(ROOT)/dv/coverage/cov.vlt)
+COV_FILE  = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+
 # Builds named z<ZMax>_a<AppWidth>
 CONFIGS := z128_a8 z16_a8 z32_a8 z64_a8 z256_a8 z128_a7 z128_a9
 
@@ -50,17 +56,18 @@ results: $(RESULTS)
 # failure, so the summary above never reads a missing result as a pass.
 $(BUILD)/%/result.txt: FORCE
 	@mkdir -p $(@D)
-	@if verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o tb \
+	@if verilator $(VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $(@D) -o tb \
 	    +define+KVR_ZMAX=$(call zmax,$*) +define+KVR_APP_WIDTH=$(call width,$*) \
 	    $(SOURCES) > $(@D)/build.log 2>&1; then \
 	  $(@D)/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
-	    > $(@D)/run.log 2>&1; \
+	    $(call COV_FILE,$(@D)/run.dat) > $(@D)/run.log 2>&1; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(@D)/run.log | tail -n 1); \
 	  run_passed=$${line%% passed*}; run_failed=$${line##*, }; run_failed=$${run_failed%% failed}; \
 	  if [ -z "$$line" ]; then \
 	    echo "0 1 (no result in $(@D)/run.log)"; \
 	  elif grep -qE 'Assertion failed|%Error' $(@D)/run.log; then \
 	    echo "$$run_passed $$((run_failed + 1)) (assertion in $(@D)/run.log)"; \
+	  $(if $(COVERAGE),elif [ ! -s $(@D)/run.dat ]; then echo "$$run_passed $$((run_failed + 1)) (no coverage data)";) \
 	  else \
 	    echo "$$run_passed $$run_failed"; \
 	  fi; \

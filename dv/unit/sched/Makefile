@@ -7,6 +7,12 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/sched
 RTL   ?= $(ROOT)/rtl
 
+# COVERAGE=1 instruments the RTL, and each run writes a .dat file beside its
+# log. A run without its data file counts as one failure.
+COVERAGE ?=
+COV_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(ROOT)/dv/coverage/cov.vlt)
+COV_FILE  = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+
 # Runs as zmax:test:seed:chk_latency:flip_latency:extra plusargs
 RUNS := \
   128:random:1:2:3: \
@@ -64,7 +70,7 @@ build: $(foreach z,$(ZMAXES),$(BUILD)/z$(z)/tb)
 
 $(BUILD)/z%/tb: $(SOURCES)
 	@mkdir -p $(@D)
-	@verilator $(VERILATOR_FLAGS) +define+KVR_ZMAX=$* -Mdir $(@D) -o tb $(SOURCES) \
+	@verilator $(VERILATOR_FLAGS) $(COV_FLAGS) +define+KVR_ZMAX=$* -Mdir $(@D) -o tb $(SOURCES) \
 	  > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 
 # =============================================================================
@@ -80,7 +86,9 @@ test: build
 	  tag="z$$zmax $$name seed $$seed"; \
 	  log=$(BUILD)/z$$zmax/$$name-$$seed.log; \
 	  $(BUILD)/z$$zmax/tb +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$name +seed=$$seed \
-	    +chk_latency=$$chk +flip_latency=$$flip $${extra//+/ +} > $$log 2>&1; \
+	    +chk_latency=$$chk +flip_latency=$$flip $${extra//+/ +} \
+	    $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1; \
+	    $(if $(COVERAGE),if [ ! -s $${log%.log}.dat ]; then echo "$$tag: no coverage data"; failed=$$((failed + 1)); fi;) \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	  grep -E '^perf:' $$log || true; \
 	  if [ -n "$$line" ]; then \
