@@ -422,7 +422,8 @@ a register that is 0 in reset.
 
 The following table lists the memories at the default (ZMax 128) and the layout
 (ZMax 32) configuration with AppWidth 8 and WeightWidth 6. Arrays above 4,096
-bits map to ASAP7 macros behind the RAM wrappers, and smaller ones are flops.
+bits map to ASAP7 macros behind the RAM wrappers. Smaller ones are flops,
+except where a register file costs less than their read multiplexer.
 
 ===============  ==========  ==============================  =====  =========  =========
 Memory           Unit        Organization                    Ports  Bits at    Bits at
@@ -439,7 +440,7 @@ Weight           kvr_wram    2,048 x 8*(WeightWidth+3)       1RW    147,456    1
 Edge table       kvr_sched   512 x (12 + log2 ZMax)          1RW    9,728      8,704
 Decision buffer  kvr_egress  48 x ZMax                       1RW    6,144      1,536
 Write banks      kvr_wram    96 x (WeightWidth+3)            1R1W   864        864
-Write orders     kvr_sched   3 x 32 x 5, read in step order  flops  480        480
+Write orders     kvr_sched   3 x 32 x 5, read in step order  1R1W   480        480
 ===============  ==========  ==============================  =====  =========  =========
 
 The V2C buffer holds, per slot and read position, the V2C value and the old
@@ -464,6 +465,14 @@ unused rows cost no area that another macro would save. Holding the records
 in flops instead would remove the macros but add 36,864 flops at ZMax 128,
 which is 288 cells per lane before any write or read multiplexer. The write banks take one register-file macro, because their read
 multiplexer costs more cells than the macro saves.
+
+The write orders of the three layer slots take one ``fakeregfile_128x64``
+macro, of which 96 rows and 5 bits are used. In flops the list and its 96-way
+read multiplexer take about 1,650 cells at ZMax 128, and the macro of 275
+square micrometres takes about the area of those cells. The list is read one
+cycle ahead of the write step, so the read register of the macro replaces that
+of the flop list and the cycle timing is unchanged. The read data arrives
+218 ps after the clock and passes one multiplexer into the write step.
 
 A weight word holds eight consecutive edges of one iteration at word address
 64 * t + e / 8. ``kvr_wram`` streams the weights of the running frame in issue

@@ -556,6 +556,19 @@ module kvr_sched #(
   assert property (wb_i.valid |-> dec_run);
   assert_one_read_source :
   assert property (!(fin_req && issue));
+
+  // kvr_sched_fetch reads these fields from the cycle after accept until the
+  // decode ends, and its proof assumes that they hold until the next accept
+  assert_fetch_frame_held :
+  assert property (!accept |=> $stable(
+      {
+        copy_frame_q.prof.edge_base,
+        copy_frame_q.job.cap,
+        copy_frame_q.prof.cols,
+        copy_frame_q.prof.z,
+        copy_frame_q.prof.layers
+      }
+  ));
 `endif
 
 endmodule

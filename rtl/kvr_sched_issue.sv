@@ -87,7 +87,7 @@ module kvr_sched_issue #(
   // ===========================================================================
 
   logic [     Cols-1:0] pending_q;
-  logic [SlotWidth-1:0] owner_q     [Cols];
+  logic [SlotWidth-1:0] owner       [Cols];
   logic                 col_pending;
   logic                 col_written;
   logic                 own_column;
@@ -98,7 +98,7 @@ module kvr_sched_issue #(
 
   assign col_pending = pending_q[ent_col_i];
   assign col_written = wb_i.valid && (wb_i.col == ent_col_i);
-  assign own_column = col_pending && (owner_q[ent_col_i] == slot_sel);
+  assign own_column = col_pending && (owner[ent_col_i] == slot_sel);
 
   // A waiting read is released by the write-back of the same cycle, so its R0
   // falls right after the APP write and reads the new value.
@@ -142,40 +142,71 @@ module kvr_sched_issue #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      owner_q[ent_col_i] <= slot_sel;
-    end
-  end
-
   assign idle_o = (&free_q) && (pending_q == '0);
 
   // ===========================================================================
   // Rotation state
   // ===========================================================================
 
-  logic [ShiftWidth-1:0] rot_q     [Cols];
+  logic [ShiftWidth-1:0] rot       [Cols];
+  logic [ShiftWidth-1:0] rot_wdata;
+  logic [  ColWidth-1:0] rot_col;
+  logic [ShiftWidth-1:0] rot_read;
   logic [ShiftWidth-1:0] rot_prev;
   logic [  ShiftWidth:0] rot_diff;
   logic [ShiftWidth-1:0] delta;
-  logic [ShiftWidth-1:0] fin_rot;
   logic [ShiftWidth-1:0] fin_delta;
 
-  always_ff @(posedge clk_i) begin
-    if (clear_i) begin
-      rot_q[clear_col_i] <= '0;
+  // A clear comes only between decodes, never with a write-back
+  assign rot_wdata = clear_i ? '0 : wb_i.shift;
+
+  // Owner and rotation of every column behind their own clock gates
+  for (genvar col = 0; col < Cols; col++) begin : g_col
+    logic                  owner_enable;
+    logic                  owner_clk;
+    logic [ SlotWidth-1:0] owner_q;
+    logic                  rot_enable;
+    logic                  rot_clk;
+    logic [ShiftWidth-1:0] rot_q;
+
+    assign owner_enable = issue && (ent_col_i == ColWidth'(col));
+    assign rot_enable   = (clear_i && (clear_col_i == ColWidth'(col)))
+        || (wb_i.valid && (wb_i.col == ColWidth'(col)));
+
+    kvr_icg u_owner_gate (
+        .clk_i    (clk_i),
+        .en_i     (owner_enable),
+        .test_en_i(1'b0),
+        .clk_o    (owner_clk)
+    );
+
+    always_ff @(posedge owner_clk) begin
+      owner_q <= slot_sel;
     end
-    if (wb_i.valid) begin
-      rot_q[wb_i.col] <= wb_i.shift;
+
+    kvr_icg u_rot_gate (
+        .clk_i    (clk_i),
+        .en_i     (rot_enable),
+        .test_en_i(1'b0),
+        .clk_o    (rot_clk)
+    );
+
+    always_ff @(posedge rot_clk) begin
+      rot_q <= rot_wdata;
     end
+
+    assign owner[col] = owner_q;
+    assign rot[col]   = rot_q;
   end
 
-  assign rot_prev = col_written ? wb_i.shift : rot_q[ent_col_i];
+  // Decode and final pass share one read, since they never overlap
+  assign rot_col = fin_req_i ? fin_col_i : ent_col_i;
+  assign rot_read = rot[rot_col];
+  assign rot_prev = col_written ? wb_i.shift : rot_read;
   assign rot_diff = {1'b0, ent_shift_i} - {1'b0, rot_prev};
   assign delta     = rot_diff[ShiftWidth] ? ShiftWidth'(rot_diff + ZWidth'(z_i))
                                           : rot_diff[ShiftWidth-1:0];
-  assign fin_rot = rot_q[fin_col_i];
-  assign fin_delta = (fin_rot == '0) ? '0 : ShiftWidth'(z_i - ZWidth'(fin_rot));
+  assign fin_delta = (rot_read == '0) ? '0 : ShiftWidth'(z_i - ZWidth'(rot_read));
 
   // ===========================================================================
   // Write order check
@@ -280,10 +311,10 @@ module kvr_sched_issue #(
   // Scoreboard invariants of the formal proof
   for (genvar col = 0; col < Cols; col++) begin : g_assert_col
     assert_pending_owner_held :
-    assert property (pending_q[col] |-> 32'(owner_q[col]) < Slots && !free_q[owner_q[col]]);
+    assert property (pending_q[col] |-> 32'(owner[col]) < Slots && !free_q[owner[col]]);
   end
   assert_read_pending :
-  assert property (rd_valid_q && !rd_q.fin |-> pending_q[rd_q.col] && owner_q[rd_q.col] == rd_q.slot
+  assert property (rd_valid_q && !rd_q.fin |-> pending_q[rd_q.col] && owner[rd_q.col] == rd_q.slot
                    && rd_q.slot == cur_slot_q && !free_q[cur_slot_q]);
 `endif
 

@@ -60,9 +60,11 @@ module kvr_sched_wback #(
   logic [ListAddrWidth-1:0] list_raddr;
   logic [     PosWidth-1:0] list_rdata;
 
+  // A register file replaces the flop list and its read multiplexer
   kvr_ram_1r1w #(
-      .Depth(ListDepth),
-      .Width(PosWidth)
+      .Depth     (ListDepth),
+      .Width     (PosWidth),
+      .ForceMacro(1'b1)
   ) u_list (
       .clk_i  (clk_i),
       .re_i   (list_re),

@@ -21,8 +21,9 @@ module kvr_sched_fetch_fv_core #(
     input logic [1:0] host_worder_i,
     input logic       host_last_i,
     input logic       start_i,
+    input logic [8:0] start_base_i,
+    input logic [9:0] start_count_i,
     input logic [8:0] base_i,
-    input logic [9:0] count_i,
     input logic [5:0] cap_i,
     input logic [5:0] cols_i,
     input logic [8:0] z_i,
@@ -95,8 +96,9 @@ module kvr_sched_fetch_fv_core #(
       .host_req_i     (host_req),
       .host_rsp_o     (),
       .start_i        (start_i),
+      .start_base_i   (start_base_i),
+      .start_count_i  (start_count_i),
       .base_i         (base_i),
-      .count_i        (count_i),
       .cap_i          (cap_i),
       .cols_i         (cols_i),
       .z_i            (z_i),
@@ -116,10 +118,47 @@ module kvr_sched_fetch_fv_core #(
       .prof_err_o     ()
   );
 
+  // ===========================================================================
+  // Environment of kvr_sched
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [8:0] base;
+    logic [5:0] cap;
+    logic [5:0] cols;
+    logic [8:0] z;
+    logic [3:0] layers;
+  } held_t;
+
+  held_t held;
+  held_t held_q;
+  logic  after_start_q;
+  logic  held_ok;
+
+  assign held = '{base: base_i, cap: cap_i, cols: cols_i, z: z_i, layers: layers_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_start_q <= 1'b0;
+    end else begin
+      after_start_q <= start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_q <= held;
+  end
+
+  // The held frame fields take their new value in the cycle after start and
+  // keep it until the cycle after the next start. The iteration cap of a job
+  // lies between one and the configured maximum.
+  assign held_ok = (after_start_q || held == held_q) && cap_i != '0
+      && 32'(cap_i) <= Cfg.MaxIter;
+
   // kvr_sched pops only a valid entry and never pops, starts or flushes in
   // the same cycle
-  assign env_ok_o = (!pop_i || ent_valid) && !(pop_i && start_i) && !(pop_i && flush_i)
-      && !(start_i && flush_i);
+  assign env_ok_o = held_ok && (!pop_i || ent_valid) && !(pop_i && start_i)
+      && !(pop_i && flush_i) && !(start_i && flush_i);
 
   // ===========================================================================
   // Stream as the scoreboard proof models it
@@ -133,7 +172,7 @@ module kvr_sched_fetch_fv_core #(
 
   logic       open_q;
   place_t     place_q;
-  logic [4:0] final_iter_q;
+  logic [4:0] final_iter;
   logic       hold_q;
   logic [1:0] hold_col_q;
   logic [3:0] hold_shift_q;
@@ -172,10 +211,9 @@ module kvr_sched_fetch_fv_core #(
     end
   end
 
+  assign final_iter = 5'(cap_i - 6'd1);
+
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      final_iter_q <= 5'(cap_i - 6'd1);
-    end
     hold_col_q       <= ent_col;
     hold_shift_q     <= ent_shift;
     hold_worder_q    <= ent_worder;
@@ -191,7 +229,7 @@ module kvr_sched_fetch_fv_core #(
       check_o[0] = open_q;
       check_o[1] = ent_pos == place_q.pos && ent_first == (place_q.pos == '0)
           && ent_layer == place_q.layer && ent_iter == place_q.iter
-          && ent_iter <= final_iter_q && (place_q.pos != 2'(Degree - 1) || ent_last)
+          && ent_iter <= final_iter && (place_q.pos != 2'(Degree - 1) || ent_last)
           && (!ent_iter_last || ent_last);
     end
     if (hold_q) begin
@@ -228,15 +266,15 @@ module kvr_sched_fetch_fv_core #(
       expect_place[entry+1] = expect_place[entry];
       if (3'(entry) < u_fetch.count_q) begin
         automatic logic [1:0] index = 2'(u_fetch.rd_ptr_q + 2'(entry));
-        inv_o[2] &= u_fetch.queue_q[index].pos == expect_place[entry].pos
-            && u_fetch.queue_q[index].first == (expect_place[entry].pos == '0)
-            && u_fetch.queue_q[index].layer == expect_place[entry].layer
-            && u_fetch.queue_q[index].iter == expect_place[entry].iter
-            && u_fetch.queue_q[index].iter <= final_iter_q
-            && (expect_place[entry].pos != 2'(Degree - 1) || u_fetch.queue_q[index].last)
-            && (!u_fetch.queue_q[index].iter_last || u_fetch.queue_q[index].last);
+        inv_o[2] &= u_fetch.queue[index].pos == expect_place[entry].pos
+            && u_fetch.queue[index].first == (expect_place[entry].pos == '0)
+            && u_fetch.queue[index].layer == expect_place[entry].layer
+            && u_fetch.queue[index].iter == expect_place[entry].iter
+            && u_fetch.queue[index].iter <= final_iter
+            && (expect_place[entry].pos != 2'(Degree - 1) || u_fetch.queue[index].last)
+            && (!u_fetch.queue[index].iter_last || u_fetch.queue[index].last);
         expect_place[entry+1] = next_place(
-            expect_place[entry], u_fetch.queue_q[index].last, u_fetch.queue_q[index].iter_last
+            expect_place[entry], u_fetch.queue[index].last, u_fetch.queue[index].iter_last
         );
       end
     end
@@ -244,19 +282,18 @@ module kvr_sched_fetch_fv_core #(
     // Next entry to push, and the next request
     if (open_q) begin
       inv_o[3] = u_fetch.pos_q == expect_place[u_fetch.count_q].pos
-          && next_layer == expect_place[u_fetch.count_q].layer
-          && u_fetch.final_iter_q == final_iter_q;
+          && next_layer == expect_place[u_fetch.count_q].layer;
       if (u_fetch.rsp_valid_q) begin
         inv_o[3] &= u_fetch.rsp_iter_q == expect_place[u_fetch.count_q].iter
-            && u_fetch.rsp_iter_q <= final_iter_q
+            && u_fetch.rsp_iter_q <= final_iter
             && u_fetch.req_iter_q == u_fetch.rsp_iter_q + 5'(u_fetch.rsp_end_q)
-            && (u_fetch.active_q || (u_fetch.rsp_end_q && u_fetch.rsp_iter_q == final_iter_q));
+            && (u_fetch.active_q || (u_fetch.rsp_end_q && u_fetch.rsp_iter_q == final_iter));
       end else begin
         inv_o[3] &= !u_fetch.active_q
             || (u_fetch.req_iter_q == expect_place[u_fetch.count_q].iter);
       end
       if (u_fetch.active_q) begin
-        inv_o[3] &= u_fetch.req_iter_q <= final_iter_q;
+        inv_o[3] &= u_fetch.req_iter_q <= final_iter;
       end
     end
   end

@@ -2,9 +2,12 @@
 // kvr_sched_fetch_fv_top.v : proof top for the edge stream rules
 // -----------------------------------------------------------------------------
 
-module kvr_sched_fetch_fv_top (
-    input clk
-);
+module kvr_sched_fetch_fv_top;
+
+  // Clock toggling at every solver step
+  reg clk = 1'b0;
+
+  always @($global_clock) clk <= !clk;
 
   (* anyseq *) wire       host_valid;
   (* anyseq *) wire       host_write;
@@ -14,8 +17,9 @@ module kvr_sched_fetch_fv_top (
   (* anyseq *) wire [1:0] host_worder;
   (* anyseq *) wire       host_last;
   (* anyseq *) wire       start;
+  (* anyseq *) wire [8:0] start_base;
+  (* anyseq *) wire [9:0] start_count;
   (* anyseq *) wire [8:0] base;
-  (* anyseq *) wire [9:0] count;
   (* anyseq *) wire [5:0] cap;
   (* anyseq *) wire [5:0] cols;
   (* anyseq *) wire [8:0] z;
@@ -44,8 +48,9 @@ module kvr_sched_fetch_fv_top (
       .host_worder_i(host_worder),
       .host_last_i  (host_last),
       .start_i      (start),
+      .start_base_i (start_base),
+      .start_count_i(start_count),
       .base_i       (base),
-      .count_i      (count),
       .cap_i        (cap),
       .cols_i       (cols),
       .z_i          (z),

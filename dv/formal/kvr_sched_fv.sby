@@ -2,15 +2,20 @@
 # kvr_sched_fv.sby : no decode read of a column with a pending write
 # -----------------------------------------------------------------------------
 
-# k-induction of length 2 proves the read and write-back properties for every
-# state of the decode. The harness invariants tie every pending bit to exactly
-# one write in flight of its owner slot, and the layer order, the read register
-# and the write-order check to the slot states. Without them abc pdr did not
-# converge within five minutes.
+# k-induction of two clock cycles proves the read and write-back properties
+# for every state of the decode. The harness invariants tie every pending bit
+# to exactly one write in flight of its owner slot, and the layer order, the
+# read register and the write-order check to the slot states. Without them
+# abc pdr did not converge within five minutes.
 #
 # Only the bounded task checks, to 22 cycles, that no write-back follows the
 # end of the decode. An unbounded proof of it needs invariants that tie the
 # verdict queues and their timing to the write-back order.
+#
+# The column owner and rotation registers of kvr_sched_issue sit behind clock
+# gates, which are proved as written. Multiclock mode turns the enable latch of
+# kvr_icg and every flop into logic of the solver step, and the harness toggles
+# the clock at every step, so the depths below count half cycles.
 #
 # The cover task reaches a slot handed to a new layer after its last write-back
 # (cycle 15), a read right behind its column's write-back (cycle 14), an
@@ -26,12 +31,13 @@ bmc
 cover
 
 [options]
+multiclock on
 prove: mode prove
-prove: depth 2
+prove: depth 4
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 44
 cover: mode cover
-cover: depth 22
+cover: depth 44
 
 [engines]
 prove: smtbmc yices
@@ -40,7 +46,7 @@ cover: smtbmc yices
 
 [script]
 read_slang --no-synthesis-define --ignore-assertions --ignore-timing -I . \
-  kvr_pkg.sv kvr_ram_pkg.sv kvr_ram_1r1w.sv \
+  kvr_pkg.sv kvr_ram_pkg.sv kvr_ram_1r1w.sv kvr_icg.sv \
   kvr_sched_issue.sv kvr_sched_wback.sv kvr_sched_verdict.sv \
   kvr_sched_fv_core.sv --top kvr_sched_fv_core
 prove: read_verilog -formal kvr_sched_fv_top.v
@@ -53,6 +59,7 @@ prep -top kvr_sched_fv_top
 ../../rtl/kvr_pkg.sv
 ../../rtl/kvr_ram_pkg.sv
 ../../rtl/kvr_ram_1r1w.sv
+../../rtl/kvr_icg.sv
 ../../rtl/kvr_sched_issue.sv
 ../../rtl/kvr_sched_wback.sv
 ../../rtl/kvr_sched_verdict.sv

@@ -512,7 +512,7 @@ module kvr_sched_fv_core #(
       for (int col = 0; col < Cols; col++) begin
         for (int slot = 0; slot < Slots; slot++) begin
           inv_o[1] &= writes[slot][col]
-              == 4'(u_issue.pending_q[col] && u_issue.owner_q[col] == 2'(slot));
+              == 4'(u_issue.pending_q[col] && u_issue.owner[col] == 2'(slot));
         end
         inv_o[2] &= open_q[col] + 3'(dec_read && rd_edge.col == 2'(col))
             == 3'(u_issue.pending_q[col]);
@@ -523,7 +523,7 @@ module kvr_sched_fv_core #(
     if (dec_run) begin
       for (int col = 0; col < Cols; col++) begin
         inv_o[3] &= !u_issue.pending_q[col]
-            || (u_issue.owner_q[col] < 2'(Slots) && !u_issue.free_q[u_issue.owner_q[col]]);
+            || (u_issue.owner[col] < 2'(Slots) && !u_issue.free_q[u_issue.owner[col]]);
       end
     end
 
@@ -532,7 +532,7 @@ module kvr_sched_fv_core #(
       inv_o[4] = cur_slot < 2'(Slots) && !u_issue.free_q[cur_slot] && !u_wback.ready_q[cur_slot]
           && u_wback.order_count_q != '0 && tail_slot == cur_slot;
       for (int col = 0; col < Cols; col++) begin
-        inv_o[4] &= used_q[col] == (u_issue.pending_q[col] && u_issue.owner_q[col] == cur_slot);
+        inv_o[4] &= used_q[col] == (u_issue.pending_q[col] && u_issue.owner[col] == cur_slot);
       end
     end
 
@@ -572,7 +572,7 @@ module kvr_sched_fv_core #(
     // Read register holds the newest read of the current slot
     if (rd_edge.valid) begin
       inv_o[8] = !rd_edge.fin && dec_run && rd_edge.slot == cur_slot && !u_issue.free_q[cur_slot]
-          && u_issue.pending_q[rd_edge.col] && u_issue.owner_q[rd_edge.col] == rd_edge.slot
+          && u_issue.pending_q[rd_edge.col] && u_issue.owner[rd_edge.col] == rd_edge.slot
           && rd_edge.first == (rd_edge.pos == '0)
           && (rd_edge.last ? (u_wback.ready_q[cur_slot] && u_wback.age_q[cur_slot] == '0
                               && rd_edge.pos == u_wback.last_pos_q[cur_slot] && !layer_open)

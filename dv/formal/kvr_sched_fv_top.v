@@ -2,9 +2,12 @@
 // kvr_sched_fv_top.v : proof top with assumptions and the read property
 // -----------------------------------------------------------------------------
 
-module kvr_sched_fv_top (
-    input clk
-);
+module kvr_sched_fv_top;
+
+  // Clock toggling at every solver step
+  reg clk = 1'b0;
+
+  always @($global_clock) clk <= !clk;
 
   (* anyseq *) wire       ent_valid;
   (* anyseq *) wire [1:0] ent_col;
