@@ -463,8 +463,10 @@ file has the smallest area per bit of width (about 2.2 square micrometres,
 against 3.7 for the 64 x 64 and 4.4 for the 128 x 64 register file), so the
 unused rows cost no area that another macro would save. Holding the records
 in flops instead would remove the macros but add 36,864 flops at ZMax 128,
-which is 288 cells per lane before any write or read multiplexer. The write banks take one register-file macro, because their read
-multiplexer costs more cells than the macro saves.
+which is 288 cells per lane before any write or read multiplexer.
+
+The write banks take one register-file macro, because their read multiplexer
+costs more cells than the macro saves.
 
 The write orders of the three layer slots take one ``fakeregfile_128x64``
 macro, of which 96 rows and 5 bits are used. In flops the list and its 96-way
