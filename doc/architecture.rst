@@ -403,8 +403,9 @@ separated by that frame's final pass.
 ----------
 
 ``kvr_egress`` packs the decisions of the information columns into 64-bit beats
-through a small gearbox that reads the decision buffer one column at a time.
-Any Z that is a multiple of 8 packs without a divide. The status beat follows
+through a 128-bit gearbox that loads the decision buffer at most 64 bits at a
+time, so a column of Z above 64 is loaded in two pieces and its beats leave at
+two cycles per beat. Any Z that is a multiple of 8 packs without a divide. The status beat follows
 the data beats. Every output register holds its value under backpressure.
 
 6.5 Reset

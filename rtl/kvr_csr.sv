@@ -101,6 +101,30 @@ module kvr_csr
     StResp
   } state_e;
 
+  // A descriptor holds the end of its edge range instead of the count, so the
+  // in-use check needs no adder per profile. The count is the difference.
+  typedef struct packed {
+    logic [ZFieldWidth-1:0] z;
+    logic [LayersWidth-1:0] layers;
+    logic [ColsWidth-1:0]   cols;
+    logic [ColsWidth-1:0]   info_cols;
+    logic [BaseWidth-1:0]   edge_base;
+    logic [EndWidth-1:0]    edge_end;
+    logic                   valid;
+  } held_prof_t;
+
+  function automatic kvr_prof_t unpack_prof(held_prof_t held);
+    kvr_prof_t prof;
+    prof.z          = held.z;
+    prof.layers     = held.layers;
+    prof.cols       = held.cols;
+    prof.info_cols  = held.info_cols;
+    prof.edge_base  = held.edge_base;
+    prof.edge_count = CountWidth'(held.edge_end - EndWidth'(held.edge_base));
+    prof.valid      = held.valid;
+    return prof;
+  endfunction
+
   typedef enum logic [2:0] {
     RegionReg,
     RegionProf,
@@ -129,12 +153,6 @@ module kvr_csr
   logic           [  WdataWidth-1:0] wdata_q;
   logic                              is_write_q;
 
-  region_e                           region_q;
-  logic           [             3:0] word_q;
-  logic           [   ProfWidth-1:0] prof_sel_q;
-  logic           [             2:0] field_q;
-  logic           [   EdgeWidth-1:0] edge_sel_q;
-  logic           [   IterWidth-1:0] iter_sel_q;
   logic                              locked_q;
   logic                              valid_ok_q;
   logic                              submit_ok_q;
@@ -144,10 +162,12 @@ module kvr_csr
   logic           [             1:0] resp_q;
   logic           [AxiDataWidth-1:0] rdata_q;
 
+  logic                              edge_valid_q;
+  logic                              wt_valid_q;
   edge_host_req_t                    edge_req_q;
   wt_host_req_t                      wt_req_q;
 
-  kvr_prof_t                         prof_q       [NumProfiles];
+  held_prof_t                        prof         [NumProfiles];
   kvr_job_t                          job_q        [      Depth];
   logic           [       Depth-1:0] occupied_q;
   logic           [    PtrWidth-1:0] head_q;
@@ -165,11 +185,20 @@ module kvr_csr
   // Address capture
   // ===========================================================================
 
+  // Gates of registers with a reset open while reset is asserted, so that a
+  // simulation that starts in reset still applies it.
+  logic in_reset;
+
+  assign in_reset = !rst_ni;
+
   logic                              aw_fire;
   logic                              w_fire;
   logic                              ar_fire;
   logic                              b_fire;
   logic                              r_fire;
+  logic                              aw_clk;
+  logic                              w_clk;
+  logic                              ar_clk;
 
   assign aw_fire = axil_req_i.awvalid && awready_q;
   assign w_fire  = axil_req_i.wvalid && wready_q;
@@ -177,16 +206,44 @@ module kvr_csr
   assign b_fire  = bvalid_q && axil_req_i.bready;
   assign r_fire  = rvalid_q && axil_req_i.rready;
 
-  always_ff @(posedge clk_i) begin
-    if (aw_fire) begin
-      awaddr_q <= axil_req_i.awaddr;
-    end
-    if (w_fire) begin
-      wdata_q <= axil_req_i.wdata[WdataWidth-1:0];
-    end
-    if (ar_fire) begin
-      araddr_q <= axil_req_i.araddr;
-    end
+  kvr_icg u_aw_icg (
+      .clk_i    (clk_i),
+      .en_i     (aw_fire),
+      .test_en_i(1'b0),
+      .clk_o    (aw_clk)
+  );
+
+  kvr_icg u_w_icg (
+      .clk_i    (clk_i),
+      .en_i     (w_fire),
+      .test_en_i(1'b0),
+      .clk_o    (w_clk)
+  );
+
+  kvr_icg u_ar_icg (
+      .clk_i    (clk_i),
+      .en_i     (ar_fire),
+      .test_en_i(1'b0),
+      .clk_o    (ar_clk)
+  );
+
+  // The profile field of each address is also kept one-hot for the
+  // descriptor select
+  logic [NumProfiles-1:0] aw_prof_q;
+  logic [NumProfiles-1:0] ar_prof_q;
+
+  always_ff @(posedge aw_clk) begin
+    awaddr_q  <= axil_req_i.awaddr;
+    aw_prof_q <= NumProfiles'(1) << axil_req_i.awaddr[5+:ProfWidth];
+  end
+
+  always_ff @(posedge w_clk) begin
+    wdata_q <= axil_req_i.wdata[WdataWidth-1:0];
+  end
+
+  always_ff @(posedge ar_clk) begin
+    araddr_q  <= axil_req_i.araddr;
+    ar_prof_q <= NumProfiles'(1) << axil_req_i.araddr[5+:ProfWidth];
   end
 
   // ===========================================================================
@@ -208,10 +265,8 @@ module kvr_csr
 
   always_comb begin
     for (int p = 0; p < NumProfiles; p++) begin
-      logic [EndWidth-1:0] range_end;
-      range_end = EndWidth'(prof_q[p].edge_base) + EndWidth'(prof_q[p].edge_count);
-      prof_has_edge[p] = (decode_edge >= prof_q[p].edge_base)
-          && (EndWidth'(decode_edge) < range_end);
+      prof_has_edge[p] = (decode_edge >= prof[p].edge_base)
+          && (EndWidth'(decode_edge) < prof[p].edge_end);
     end
   end
 
@@ -219,28 +274,51 @@ module kvr_csr
   // Address decode
   // ===========================================================================
 
-  // Byte lanes within a word are not decoded
+  // The captured address and direction hold from the decode cycle to the
+  // response, so the execute and wait cycles decode them again instead of
+  // keeping registered copies.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [AxiAddrWidth-1:0] decode_addr;
-  kvr_prof_t                    decode_prof;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [   WordWidth-1:0] decode_word;
   region_e                      decode_region;
+  logic      [             3:0] decode_reg;
+  logic      [   ProfWidth-1:0] decode_prof_sel;
+  logic      [             2:0] decode_field;
+  logic      [   IterWidth-1:0] decode_iter;
+  held_prof_t                   decode_held;
+  kvr_prof_t                    decode_prof;
   logic                         decode_valid_ok;
   logic                         decode_submit_ok;
   kvr_job_t                     submit_job;
 
-  assign decode_addr = is_write_q ? awaddr_q : araddr_q;
-  assign decode_word = decode_addr[AxiAddrWidth-1:2];
-  assign decode_edge = decode_addr[2+:EdgeWidth];
-  assign decode_prof = prof_q[decode_addr[5+:ProfWidth]];
+  assign decode_addr     = is_write_q ? awaddr_q : araddr_q;
+  assign decode_word     = decode_addr[AxiAddrWidth-1:2];
+  assign decode_reg      = decode_addr[5:2];
+  assign decode_prof_sel = decode_addr[5+:ProfWidth];
+  assign decode_field    = decode_addr[4:2];
+  assign decode_edge     = decode_addr[2+:EdgeWidth];
+  assign decode_iter     = decode_addr[2+EdgeWidth+:IterWidth];
+
+  always_comb begin
+    logic [NumProfiles-1:0] select;
+    select      = is_write_q ? aw_prof_q : ar_prof_q;
+    decode_held = '0;
+    for (int p = 0; p < NumProfiles; p++) begin
+      if (select[p]) begin
+        decode_held = decode_held | prof[p];
+      end
+    end
+  end
+
+  assign decode_prof = unpack_prof(decode_held);
 
   always_comb begin
     decode_region = RegionNone;
     if (decode_word <= WordWidth'(WordCntProfErr)) begin
       decode_region = RegionReg;
     end else if (decode_word >= ProfWordBase && decode_word < ProfWordEnd) begin
-      if (decode_addr[4:2] <= FieldValid) begin
+      if (decode_field <= FieldValid) begin
         decode_region = RegionProf;
       end
     end else if (decode_word >= EdgeWordBase && decode_word < EdgeWordEnd) begin
@@ -252,8 +330,6 @@ module kvr_csr
 
   // Set-valid checks of the addressed profile
   always_comb begin
-    logic [EndWidth-1:0] range_end;
-    range_end = EndWidth'(decode_prof.edge_base) + EndWidth'(decode_prof.edge_count);
     decode_valid_ok = (decode_prof.z[2:0] == 3'd0)
         && (decode_prof.z >= ZFieldWidth'(16))
         && (decode_prof.z <= ZFieldWidth'(Cfg.ZMax))
@@ -264,7 +340,7 @@ module kvr_csr
         && (decode_prof.info_cols != '0)
         && (decode_prof.info_cols <= decode_prof.cols)
         && (decode_prof.edge_count != '0)
-        && (range_end <= EndWidth'(Cfg.MaxEdges));
+        && (decode_held.edge_end <= EndWidth'(Cfg.MaxEdges));
   end
 
   assign submit_job.tag     = wdata_q[15:0];
@@ -273,25 +349,27 @@ module kvr_csr
   assign submit_job.cap     = wdata_q[25:20];
 
   assign decode_submit_ok = (count_q != FillFull)
-      && prof_q[submit_job.profile].valid
+      && prof[submit_job.profile].valid
       && (submit_job.cap != '0)
       && (submit_job.cap <= CapWidth'(Cfg.MaxIter));
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == StDecode) begin
-      region_q    <= decode_region;
-      word_q      <= decode_addr[5:2];
-      prof_sel_q  <= decode_addr[5+:ProfWidth];
-      field_q     <= decode_addr[4:2];
-      edge_sel_q  <= decode_edge;
-      iter_sel_q  <= decode_addr[2+EdgeWidth+:IterWidth];
-      valid_ok_q  <= decode_valid_ok;
-      submit_ok_q <= decode_submit_ok;
-      if (decode_region == RegionProf) begin
-        locked_q <= in_use[decode_addr[5+:ProfWidth]];
-      end else begin
-        locked_q <= |(prof_has_edge & in_use);
-      end
+  // Checks that depend on the queue are taken in the decode cycle
+  logic decode_clk;
+
+  kvr_icg u_decode_icg (
+      .clk_i    (clk_i),
+      .en_i     (state_q == StDecode),
+      .test_en_i(1'b0),
+      .clk_o    (decode_clk)
+  );
+
+  always_ff @(posedge decode_clk) begin
+    valid_ok_q  <= decode_valid_ok;
+    submit_ok_q <= decode_submit_ok;
+    if (decode_region == RegionProf) begin
+      locked_q <= in_use[decode_prof_sel];
+    end else begin
+      locked_q <= |(prof_has_edge & in_use);
     end
   end
 
@@ -299,17 +377,14 @@ module kvr_csr
   // Register read data
   // ===========================================================================
 
-  logic      [AxiDataWidth-1:0] reg_rdata;
-  logic      [AxiDataWidth-1:0] prof_rdata;
-  logic      [AxiDataWidth-1:0] edge_rdata;
-  logic      [AxiDataWidth-1:0] wt_rdata;
-  kvr_prof_t                    exec_prof;
-
-  assign exec_prof = prof_q[prof_sel_q];
+  logic [AxiDataWidth-1:0] reg_rdata;
+  logic [AxiDataWidth-1:0] prof_rdata;
+  logic [AxiDataWidth-1:0] edge_rdata;
+  logic [AxiDataWidth-1:0] wt_rdata;
 
   always_comb begin
     reg_rdata = '0;
-    unique case (word_q)
+    unique case (decode_reg)
       WordId:           reg_rdata = KvrIdValue;
       WordCap: begin
         reg_rdata[15:0]  = 16'(Cfg.ZMax);
@@ -337,14 +412,14 @@ module kvr_csr
 
   always_comb begin
     prof_rdata = '0;
-    unique case (field_q)
-      FieldZ:         prof_rdata[ZFieldWidth-1:0] = exec_prof.z;
-      FieldLayers:    prof_rdata[LayersWidth-1:0] = exec_prof.layers;
-      FieldCols:      prof_rdata[ColsWidth-1:0] = exec_prof.cols;
-      FieldInfoCols:  prof_rdata[ColsWidth-1:0] = exec_prof.info_cols;
-      FieldEdgeBase:  prof_rdata[BaseWidth-1:0] = exec_prof.edge_base;
-      FieldEdgeCount: prof_rdata[CountWidth-1:0] = exec_prof.edge_count;
-      FieldValid:     prof_rdata[0] = exec_prof.valid;
+    unique case (decode_field)
+      FieldZ:         prof_rdata[ZFieldWidth-1:0] = decode_prof.z;
+      FieldLayers:    prof_rdata[LayersWidth-1:0] = decode_prof.layers;
+      FieldCols:      prof_rdata[ColsWidth-1:0] = decode_prof.cols;
+      FieldInfoCols:  prof_rdata[ColsWidth-1:0] = decode_prof.info_cols;
+      FieldEdgeBase:  prof_rdata[BaseWidth-1:0] = decode_prof.edge_base;
+      FieldEdgeCount: prof_rdata[CountWidth-1:0] = decode_prof.edge_count;
+      FieldValid:     prof_rdata[0] = decode_prof.valid;
       default:        prof_rdata = '0;
     endcase
   end
@@ -364,43 +439,45 @@ module kvr_csr
   // Transaction sequencer
   // ===========================================================================
 
-  logic exec_write;
-  logic exec_reg_write;
-  logic exec_prof_write;
-  logic exec_refused;
-  logic submit_accept;
-  logic submit_refuse;
-  logic write_refuse;
-  logic counters_clear;
+  logic               exec_write;
+  logic               exec_reg_write;
+  logic               exec_prof_write;
+  logic               exec_refused;
+  logic               submit_accept;
+  logic               submit_refuse;
+  logic               write_refuse;
+  logic               counters_clear;
   logic [IrqBits-1:0] irq_clear;
-  logic ram_start;
-  logic ram_done;
+  logic               ram_start;
+  logic               ram_done;
 
   assign exec_write      = (state_q == StExec) && is_write_q;
-  assign exec_reg_write  = exec_write && (region_q == RegionReg);
-  assign exec_prof_write = exec_write && (region_q == RegionProf) && !locked_q;
+  assign exec_reg_write  = exec_write && (decode_region == RegionReg);
+  assign exec_prof_write = exec_write && (decode_region == RegionProf) && !locked_q;
 
-  assign submit_accept  = exec_reg_write && (word_q == WordJobSubmit) && submit_ok_q;
-  assign submit_refuse  = exec_reg_write && (word_q == WordJobSubmit) && !submit_ok_q;
-  assign counters_clear = exec_reg_write && (word_q == WordCtrl) && wdata_q[0];
-  assign irq_clear      = (exec_reg_write && (word_q == WordIrqStatus)) ? wdata_q[IrqBits-1:0] : '0;
+  assign submit_accept  = exec_reg_write && (decode_reg == WordJobSubmit) && submit_ok_q;
+  assign submit_refuse  = exec_reg_write && (decode_reg == WordJobSubmit) && !submit_ok_q;
+  assign counters_clear = exec_reg_write && (decode_reg == WordCtrl) && wdata_q[0];
+  assign irq_clear      = (exec_reg_write && (decode_reg == WordIrqStatus))
+      ? wdata_q[IrqBits-1:0] : '0;
 
   // Refused writes to a locked region or a failing set-valid
   always_comb begin
     write_refuse = 1'b0;
-    if (exec_write && (region_q inside {RegionProf, RegionEdge, RegionWeight}) && locked_q) begin
+    if (exec_write && (decode_region inside {RegionProf, RegionEdge, RegionWeight})
+        && locked_q) begin
       write_refuse = 1'b1;
     end
-    if (exec_prof_write && (field_q == FieldValid) && wdata_q[0] && !valid_ok_q) begin
+    if (exec_prof_write && (decode_field == FieldValid) && wdata_q[0] && !valid_ok_q) begin
       write_refuse = 1'b1;
     end
   end
 
   assign exec_refused = write_refuse || submit_refuse
-      || ((state_q == StExec) && (region_q == RegionNone));
+      || ((state_q == StExec) && (decode_region == RegionNone));
   assign ram_start = (state_q == StExec) && !exec_refused
-      && (region_q inside {RegionEdge, RegionWeight});
-  assign ram_done = (edge_req_q.valid && edge_rsp_i.valid) || (wt_req_q.valid && wt_rsp_i.valid);
+      && (decode_region inside {RegionEdge, RegionWeight});
+  assign ram_done = (edge_valid_q && edge_rsp_i.valid) || (wt_valid_q && wt_rsp_i.valid);
 
   always_comb begin
     state_d   = state_q;
@@ -480,19 +557,26 @@ module kvr_csr
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  logic rdata_clk;
+
+  kvr_icg u_rdata_icg (
+      .clk_i    (clk_i),
+      .en_i     ((state_q == StExec) || (state_q == StWait)),
+      .test_en_i(1'b0),
+      .clk_o    (rdata_clk)
+  );
+
+  always_ff @(posedge rdata_clk) begin
     if (state_q == StExec) begin
-      unique case (region_q)
+      unique case (decode_region)
         RegionReg:  rdata_q <= reg_rdata;
         RegionProf: rdata_q <= prof_rdata;
         default:    rdata_q <= '0;
       endcase
-    end else if (state_q == StWait) begin
-      if (edge_req_q.valid) begin
-        rdata_q <= edge_rdata;
-      end else begin
-        rdata_q <= wt_rdata;
-      end
+    end else if (edge_valid_q) begin
+      rdata_q <= edge_rdata;
+    end else begin
+      rdata_q <= wt_rdata;
     end
   end
 
@@ -512,65 +596,195 @@ module kvr_csr
   // Edge table and weight memory requests
   // ===========================================================================
 
+  logic edge_start;
+  logic wt_start;
+  logic edge_clk;
+  logic wt_clk;
+
+  assign edge_start = ram_start && (decode_region == RegionEdge);
+  assign wt_start   = ram_start && (decode_region == RegionWeight);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      edge_req_q <= '0;
-      wt_req_q   <= '0;
+      edge_valid_q <= 1'b0;
+      wt_valid_q   <= 1'b0;
     end else begin
-      if (edge_req_q.valid && edge_rsp_i.valid) begin
-        edge_req_q.valid <= 1'b0;
+      if (edge_valid_q && edge_rsp_i.valid) begin
+        edge_valid_q <= 1'b0;
       end
-      if (wt_req_q.valid && wt_rsp_i.valid) begin
-        wt_req_q.valid <= 1'b0;
+      if (wt_valid_q && wt_rsp_i.valid) begin
+        wt_valid_q <= 1'b0;
       end
-      if (ram_start && (region_q == RegionEdge)) begin
-        edge_req_q.valid        <= 1'b1;
-        edge_req_q.write        <= is_write_q;
-        edge_req_q.edge_index   <= edge_sel_q;
-        edge_req_q.entry.col    <= wdata_q[ColWidth-1:0];
-        edge_req_q.entry.shift  <= wdata_q[8+:ShiftWidth];
-        edge_req_q.entry.worder <= wdata_q[16+:PosWidth];
-        edge_req_q.entry.last   <= wdata_q[24];
+      if (edge_start) begin
+        edge_valid_q <= 1'b1;
       end
-      if (ram_start && (region_q == RegionWeight)) begin
-        wt_req_q.valid      <= 1'b1;
-        wt_req_q.write      <= is_write_q;
-        wt_req_q.iter       <= iter_sel_q;
-        wt_req_q.edge_index <= edge_sel_q;
-        wt_req_q.wt.weight  <= wdata_q[Cfg.WeightWidth-1:0];
-        wt_req_q.wt.offset  <= wdata_q[8+:Cfg.OffsetWidth];
+      if (wt_start) begin
+        wt_valid_q <= 1'b1;
       end
     end
   end
 
-  assign edge_req_o = edge_req_q;
-  assign wt_req_o   = wt_req_q;
+  kvr_icg u_edge_icg (
+      .clk_i    (clk_i),
+      .en_i     (edge_start),
+      .test_en_i(in_reset),
+      .clk_o    (edge_clk)
+  );
+
+  kvr_icg u_wt_icg (
+      .clk_i    (clk_i),
+      .en_i     (wt_start),
+      .test_en_i(in_reset),
+      .clk_o    (wt_clk)
+  );
+
+  // The valid bits of the gated copies stay 0 and are replaced below
+  always_ff @(posedge edge_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_req_q <= '0;
+    end else begin
+      edge_req_q.valid        <= 1'b0;
+      edge_req_q.write        <= is_write_q;
+      edge_req_q.edge_index   <= decode_edge;
+      edge_req_q.entry.col    <= wdata_q[ColWidth-1:0];
+      edge_req_q.entry.shift  <= wdata_q[8+:ShiftWidth];
+      edge_req_q.entry.worder <= wdata_q[16+:PosWidth];
+      edge_req_q.entry.last   <= wdata_q[24];
+    end
+  end
+
+  always_ff @(posedge wt_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wt_req_q <= '0;
+    end else begin
+      wt_req_q.valid      <= 1'b0;
+      wt_req_q.write      <= is_write_q;
+      wt_req_q.iter       <= decode_iter;
+      wt_req_q.edge_index <= decode_edge;
+      wt_req_q.wt.weight  <= wdata_q[Cfg.WeightWidth-1:0];
+      wt_req_q.wt.offset  <= wdata_q[8+:Cfg.OffsetWidth];
+    end
+  end
+
+  always_comb begin
+    edge_req_o       = edge_req_q;
+    edge_req_o.valid = edge_valid_q;
+    wt_req_o         = wt_req_q;
+    wt_req_o.valid   = wt_valid_q;
+  end
 
   // ===========================================================================
   // Profile descriptors
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int p = 0; p < NumProfiles; p++) begin
-        prof_q[p] <= '0;
+  // The range end follows a write of either the base or the count
+  logic [ BaseWidth-1:0] end_base;
+  logic [CountWidth-1:0] end_count;
+  logic [  EndWidth-1:0] end_wdata;
+
+  assign end_base  = (decode_field == FieldEdgeBase) ? wdata_q[BaseWidth-1:0]
+      : decode_prof.edge_base;
+  assign end_count = (decode_field == FieldEdgeCount) ? wdata_q[CountWidth-1:0]
+      : decode_prof.edge_count;
+  assign end_wdata = EndWidth'(end_base) + EndWidth'(end_count);
+
+  // Every field sits behind its own clock gate, and VALID behind one that
+  // opens on any accepted write to the profile.
+  for (genvar p = 0; p < NumProfiles; p++) begin : gen_prof
+    logic                   prof_write;
+    logic [FieldValid:0]    field_clk;
+    logic [ZFieldWidth-1:0] z_q;
+    logic [LayersWidth-1:0] layers_q;
+    logic [  ColsWidth-1:0] cols_q;
+    logic [  ColsWidth-1:0] info_cols_q;
+    logic [  BaseWidth-1:0] edge_base_q;
+    logic [   EndWidth-1:0] edge_end_q;
+    logic                   valid_q;
+
+    assign prof_write = exec_prof_write && (decode_prof_sel == ProfWidth'(p));
+
+    for (genvar f = 0; f <= FieldValid; f++) begin : gen_field
+      logic field_write;
+
+      if (f == FieldValid) begin : g_any
+        assign field_write = 1'b1;
+      end else if (f == FieldEdgeCount) begin : g_end
+        assign field_write = decode_field inside {FieldEdgeBase, FieldEdgeCount};
+      end else begin : g_own
+        assign field_write = decode_field == 3'(f);
       end
-    end else if (exec_prof_write) begin
-      unique case (field_q)
-        FieldZ:         prof_q[prof_sel_q].z <= wdata_q[ZFieldWidth-1:0];
-        FieldLayers:    prof_q[prof_sel_q].layers <= wdata_q[LayersWidth-1:0];
-        FieldCols:      prof_q[prof_sel_q].cols <= wdata_q[ColsWidth-1:0];
-        FieldInfoCols:  prof_q[prof_sel_q].info_cols <= wdata_q[ColsWidth-1:0];
-        FieldEdgeBase:  prof_q[prof_sel_q].edge_base <= wdata_q[BaseWidth-1:0];
-        FieldEdgeCount: prof_q[prof_sel_q].edge_count <= wdata_q[CountWidth-1:0];
-        default:        ;
-      endcase
-      if (field_q == FieldValid) begin
-        prof_q[prof_sel_q].valid <= wdata_q[0] && valid_ok_q;
+
+      kvr_icg u_icg (
+          .clk_i    (clk_i),
+          .en_i     (prof_write && field_write),
+          .test_en_i(in_reset),
+          .clk_o    (field_clk[f])
+      );
+    end
+
+    always_ff @(posedge field_clk[FieldZ] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        z_q <= '0;
       end else begin
-        prof_q[prof_sel_q].valid <= 1'b0;
+        z_q <= wdata_q[ZFieldWidth-1:0];
       end
     end
+
+    always_ff @(posedge field_clk[FieldLayers] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        layers_q <= '0;
+      end else begin
+        layers_q <= wdata_q[LayersWidth-1:0];
+      end
+    end
+
+    always_ff @(posedge field_clk[FieldCols] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cols_q <= '0;
+      end else begin
+        cols_q <= wdata_q[ColsWidth-1:0];
+      end
+    end
+
+    always_ff @(posedge field_clk[FieldInfoCols] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        info_cols_q <= '0;
+      end else begin
+        info_cols_q <= wdata_q[ColsWidth-1:0];
+      end
+    end
+
+    always_ff @(posedge field_clk[FieldEdgeBase] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        edge_base_q <= '0;
+      end else begin
+        edge_base_q <= wdata_q[BaseWidth-1:0];
+      end
+    end
+
+    always_ff @(posedge field_clk[FieldEdgeCount] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        edge_end_q <= '0;
+      end else begin
+        edge_end_q <= end_wdata;
+      end
+    end
+
+    always_ff @(posedge field_clk[FieldValid] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= (decode_field == FieldValid) && wdata_q[0] && valid_ok_q;
+      end
+    end
+
+    assign prof[p].z          = z_q;
+    assign prof[p].layers     = layers_q;
+    assign prof[p].cols       = cols_q;
+    assign prof[p].info_cols  = info_cols_q;
+    assign prof[p].edge_base  = edge_base_q;
+    assign prof[p].edge_end   = edge_end_q;
+    assign prof[p].valid      = valid_q;
   end
 
   // ===========================================================================
@@ -583,10 +797,22 @@ module kvr_csr
   assign job_take   = job_valid_o && job_ready_i;
   assign job_retire = retire_i.valid && (count_q != '0);
 
-  always_ff @(posedge clk_i) begin
-    if (submit_accept) begin
-      job_q[tail_q] <= submit_job;
+  for (genvar i = 0; i < Depth; i++) begin : gen_job
+    logic     job_clk;
+    kvr_job_t entry_q;
+
+    kvr_icg u_icg (
+        .clk_i    (clk_i),
+        .en_i     (submit_accept && (tail_q == PtrWidth'(i))),
+        .test_en_i(1'b0),
+        .clk_o    (job_clk)
+    );
+
+    always_ff @(posedge job_clk) begin
+      entry_q <= submit_job;
     end
+
+    assign job_q[i] = entry_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -616,10 +842,42 @@ module kvr_csr
 
   assign job_valid_o = unsent_q != '0;
 
+  // The offered entry and its profile are kept one-hot, so both selects
+  // start from a register rather than from a decoded pointer.
+  logic [   PtrWidth-1:0] offer_next;
+  logic [  ProfWidth-1:0] offer_prof;
+  logic [      Depth-1:0] offer_entry_q;
+  logic [NumProfiles-1:0] offer_prof_q;
+
+  assign offer_next = offer_q + PtrWidth'(job_take);
+  assign offer_prof = (submit_accept && (tail_q == offer_next))
+      ? submit_job.profile : job_q[offer_next].profile;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_entry_q <= Depth'(1);
+      offer_prof_q  <= '0;
+    end else begin
+      offer_entry_q <= Depth'(1) << offer_next;
+      offer_prof_q  <= NumProfiles'(1) << offer_prof;
+    end
+  end
+
   always_comb begin
+    held_prof_t offer_held;
     job_o      = '0;
-    job_o.job  = job_q[offer_q];
-    job_o.prof = prof_q[job_q[offer_q].profile];
+    offer_held = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (offer_entry_q[i]) begin
+        job_o.job = job_o.job | job_q[i];
+      end
+    end
+    for (int p = 0; p < NumProfiles; p++) begin
+      if (offer_prof_q[p]) begin
+        offer_held = offer_held | prof[p];
+      end
+    end
+    job_o.prof = unpack_prof(offer_held);
   end
 
   // ===========================================================================
@@ -638,6 +896,31 @@ module kvr_csr
   assign cnt_inc[CntLenErr]    = job_retire && retire_i.result.len_err;
   assign cnt_inc[CntProfErr]   = job_retire && retire_i.result.prof_err;
 
+  // A counter is clocked only when it counts or clears
+  for (genvar i = 0; i < NumCounters; i++) begin : gen_cnt
+    logic                    cnt_clk;
+    logic [AxiDataWidth-1:0] value_q;
+
+    kvr_icg u_icg (
+        .clk_i    (clk_i),
+        .en_i     (counters_clear || cnt_inc[i]),
+        .test_en_i(in_reset),
+        .clk_o    (cnt_clk)
+    );
+
+    always_ff @(posedge cnt_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        value_q <= '0;
+      end else if (counters_clear) begin
+        value_q <= '0;
+      end else begin
+        value_q <= value_q + 1'b1;
+      end
+    end
+
+    assign cnt_q[i] = value_q;
+  end
+
   assign irq_set[IrqJobDone]      = cnt_inc[CntDone];
   assign irq_set[IrqSubmitRefuse] = cnt_inc[CntSubRefuse];
   assign irq_set[IrqWriteRefuse]  = cnt_inc[CntWrRefuse];
@@ -645,25 +928,15 @@ module kvr_csr
   assign irq_set[IrqProfileErr]   = cnt_inc[CntProfErr];
 
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
-  assign irq_enable_d = (exec_reg_write && (word_q == WordIrqEnable))
+  assign irq_enable_d = (exec_reg_write && (decode_reg == WordIrqEnable))
       ? wdata_q[IrqBits-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < NumCounters; i++) begin
-        cnt_q[i] <= '0;
-      end
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      for (int i = 0; i < NumCounters; i++) begin
-        if (counters_clear) begin
-          cnt_q[i] <= '0;
-        end else if (cnt_inc[i]) begin
-          cnt_q[i] <= cnt_q[i] + 1'b1;
-        end
-      end
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
       irq_q        <= |(irq_status_d & irq_enable_d);
@@ -690,17 +963,17 @@ module kvr_csr
   assert_one_response :
   assert property (!(bvalid_q && rvalid_q));
   assert_edge_hold :
-  assert property (edge_req_q.valid && !edge_rsp_i.valid |=> edge_req_q.valid && $stable(
-      edge_req_q
+  assert property (edge_req_o.valid && !edge_rsp_i.valid |=> edge_req_o.valid && $stable(
+      edge_req_o
   ));
   assert_wt_hold :
-  assert property (wt_req_q.valid && !wt_rsp_i.valid |=> wt_req_q.valid && $stable(wt_req_q));
+  assert property (wt_req_o.valid && !wt_rsp_i.valid |=> wt_req_o.valid && $stable(wt_req_o));
   assert_edge_rsp_expected :
-  assert property (edge_rsp_i.valid |-> edge_req_q.valid);
+  assert property (edge_rsp_i.valid |-> edge_req_o.valid);
   assert_wt_rsp_expected :
-  assert property (wt_rsp_i.valid |-> wt_req_q.valid);
+  assert property (wt_rsp_i.valid |-> wt_req_o.valid);
   assert_one_ram_request :
-  assert property (!(edge_req_q.valid && wt_req_q.valid));
+  assert property (!(edge_req_o.valid && wt_req_o.valid));
   assert_retire_nonempty :
   assert property (retire_i.valid |-> count_q != '0);
   assert_queue_bounds :

@@ -51,6 +51,7 @@ module kvr_ingest
   typedef enum logic [2:0] {
     StIdle,
     StRecv,
+    StZero,
     StPad,
     StDrop
   } state_e;
@@ -69,7 +70,8 @@ module kvr_ingest
   state_e                       state_q;
   state_e                       state_d;
   slot_state_e                  slot_state_q   [NumSlots];
-  frame_t                       slot_frame_q   [NumSlots];
+  frame_t                       slot_frame     [NumSlots];
+  logic        [  NumSlots-1:0] len_err_q;
   logic                         fill_slot_q;
   logic                         offer_slot_q;
   logic                         tready_q;
@@ -83,12 +85,12 @@ module kvr_ingest
   logic                         wr_valid_q;
   logic                         wr_final_q;
   logic        [  ColWidth-1:0] wr_col_q;
-  logic        [    Groups-1:0] wr_keep_q;
 
   // ===========================================================================
   // Beat unpacking and saturation
   // ===========================================================================
 
+  logic                         job_fire;
   logic                         beat_fire;
   logic                         beat_col_end;
   logic                         beat_frame_end;
@@ -116,22 +118,41 @@ module kvr_ingest
   // ===========================================================================
 
   // Each group of eight lanes sits behind its own clock gate, so the column
-  // register needs no hold multiplexer.
+  // register needs no hold multiplexer. Lanes that the written column must
+  // hold as zero are cleared through the shared load data instead of a mask
+  // on the write: every group at the start of a frame, the groups after an
+  // early last beat, and every group while padding.
   logic [Groups-1:0][GroupBits-1:0] column_q;
+  logic [ GroupBits-1:0]            load_llr;
+  logic [    Groups-1:0]            group_unread;
+
+  assign load_llr = (state_q == StRecv) ? beat_llr : '0;
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      group_unread[g] = GroupWidth'(g) >= group_q;
+    end
+  end
 
   for (genvar g = 0; g < Groups; g++) begin : gen_group
+    logic                 group_load;
+    logic                 group_clear;
     logic                 group_clk;
     logic [GroupBits-1:0] llr_q;
 
+    assign group_load  = beat_fire && (state_q == StRecv) && (group_q == GroupWidth'(g));
+    assign group_clear = job_fire || (state_q == StPad)
+        || ((state_q == StZero) && group_unread[g]);
+
     kvr_icg u_icg (
         .clk_i    (clk_i),
-        .en_i     (beat_fire && (state_q == StRecv) && (group_q == GroupWidth'(g))),
+        .en_i     (group_load || group_clear),
         .test_en_i(1'b0),
         .clk_o    (group_clk)
     );
 
     always_ff @(posedge group_clk) begin
-      llr_q <= beat_llr;
+      llr_q <= load_llr;
     end
 
     assign column_q[g] = llr_q;
@@ -141,7 +162,6 @@ module kvr_ingest
   // Frame sequencer
   // ===========================================================================
 
-  logic job_fire;
   logic frame_fire;
   logic fill_done;
 
@@ -161,8 +181,11 @@ module kvr_ingest
         if (beat_fire && beat_frame_end) begin
           state_d = s_axis_tlast_i ? StIdle : StDrop;
         end else if (beat_fire && s_axis_tlast_i) begin
-          state_d = (col_q == col_last_q) ? StIdle : StPad;
+          state_d = beat_col_end ? StPad : StZero;
         end
+      end
+      StZero: begin
+        state_d = (col_q == col_last_q) ? StIdle : StPad;
       end
       StPad: begin
         if (col_q == col_last_q) begin
@@ -197,11 +220,11 @@ module kvr_ingest
       wr_final_q <= 1'b0;
 
       // Column writes
-      if (state_q == StRecv && beat_fire && (beat_col_end || s_axis_tlast_i)) begin
+      if (state_q == StRecv && beat_fire && beat_col_end) begin
         wr_valid_q <= 1'b1;
-        wr_final_q <= beat_frame_end || (s_axis_tlast_i && col_q == col_last_q);
+        wr_final_q <= beat_frame_end;
       end
-      if (state_q == StPad) begin
+      if (state_q inside {StZero, StPad}) begin
         wr_valid_q <= 1'b1;
         wr_final_q <= col_q == col_last_q;
       end
@@ -232,37 +255,64 @@ module kvr_ingest
 
   always_ff @(posedge clk_i) begin
     if (job_fire) begin
-      slot_frame_q[fill_slot_q]         <= job_i;
-      slot_frame_q[fill_slot_q].slot    <= SlotWidth'(fill_slot_q);
-      slot_frame_q[fill_slot_q].len_err <= 1'b0;
-      group_q                           <= '0;
-      group_last_q                      <= GroupWidth'(job_i.prof.z[ZFieldWidth-1:3] - 1'b1);
-      col_q                             <= '0;
-      col_last_q                        <= ColWidth'(job_i.prof.cols - 1'b1);
+      group_q      <= '0;
+      group_last_q <= GroupWidth'(job_i.prof.z[ZFieldWidth-1:3] - 1'b1);
+      col_q        <= '0;
+      col_last_q   <= ColWidth'(job_i.prof.cols - 1'b1);
     end
 
+    // An early last beat leaves the column to the zero cycle
     if (state_q == StRecv && beat_fire) begin
       group_q <= beat_col_end ? '0 : group_q + 1'b1;
-      if (beat_col_end || s_axis_tlast_i) begin
+      if (beat_col_end) begin
         col_q <= col_q + 1'b1;
-      end
-      if (s_axis_tlast_i != beat_frame_end) begin
-        slot_frame_q[!fill_slot_q].len_err <= 1'b1;
       end
     end
 
-    if (state_q == StPad) begin
+    if (state_q inside {StZero, StPad}) begin
       col_q <= col_q + 1'b1;
     end
 
-    if (state_q == StRecv && beat_fire) begin
+    if ((state_q == StRecv && beat_fire) || (state_q inside {StZero, StPad})) begin
       wr_col_q <= col_q;
-      for (int g = 0; g < Groups; g++) begin
-        wr_keep_q[g] <= GroupWidth'(g) <= group_q;
-      end
-    end else if (state_q == StPad) begin
-      wr_col_q  <= col_q;
-      wr_keep_q <= '0;
+    end
+  end
+
+  // ===========================================================================
+  // Frame descriptors
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (job_fire) begin
+      len_err_q[fill_slot_q] <= 1'b0;
+    end
+    if (state_q == StRecv && beat_fire && (s_axis_tlast_i != beat_frame_end)) begin
+      len_err_q[!fill_slot_q] <= 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : gen_frame
+    logic   frame_clk;
+    frame_t frame_q;
+
+    kvr_icg u_icg (
+        .clk_i    (clk_i),
+        .en_i     (job_fire && (fill_slot_q == s[0])),
+        .test_en_i(1'b0),
+        .clk_o    (frame_clk)
+    );
+
+    // Slot and length error are set apart, so their copies here stay 0
+    always_ff @(posedge frame_clk) begin
+      frame_q         <= job_i;
+      frame_q.slot    <= '0;
+      frame_q.len_err <= 1'b0;
+    end
+
+    always_comb begin
+      slot_frame[s]         = frame_q;
+      slot_frame[s].slot    = SlotWidth'(s);
+      slot_frame[s].len_err = len_err_q[s];
     end
   end
 
@@ -275,11 +325,7 @@ module kvr_ingest
   logic     copy_sel_q;
   logic     chan_sel_q;
 
-  always_comb begin
-    for (int g = 0; g < Groups; g++) begin
-      write_data[BeatLanes*g+:BeatLanes] = wr_keep_q[g] ? column_q[g] : '0;
-    end
-  end
+  assign write_data = column_q;
 
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot
     logic                write_hit;
@@ -329,7 +375,7 @@ module kvr_ingest
   assign s_axis_tready_o = tready_q;
   assign job_ready_o     = job_ready_q;
   assign frame_valid_o   = slot_state_q[offer_slot_q] == SlotFull;
-  assign frame_o         = slot_frame_q[offer_slot_q];
+  assign frame_o         = slot_frame[offer_slot_q];
   assign busy_o          = state_q != StIdle;
 
   // ===========================================================================

@@ -21,7 +21,7 @@ VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(JOBS)
   --x-assign unique --x-initial unique -O2 \
   -I$(ROOT)/rtl --top-module tb_kvr_csr
 
-SOURCES := tb.vlt $(ROOT)/rtl/kvr_pkg.sv $(ROOT)/rtl/kvr_csr.sv tb_kvr_csr.sv
+SOURCES := tb.vlt $(ROOT)/rtl/kvr_pkg.sv $(ROOT)/rtl/kvr_icg.sv $(ROOT)/rtl/kvr_csr.sv tb_kvr_csr.sv
 
 .PHONY: test clean
 

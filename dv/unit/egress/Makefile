@@ -21,8 +21,8 @@ VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(JOBS)
   --x-assign unique --x-initial unique -O2 \
   -I$(ROOT)/rtl --top-module tb_kvr_egress
 
-SOURCES := tb.vlt $(ROOT)/rtl/kvr_pkg.sv $(ROOT)/rtl/kvr_ram_1rw.sv $(ROOT)/rtl/kvr_egress.sv \
-  tb_kvr_egress.sv
+SOURCES := tb.vlt $(ROOT)/rtl/kvr_pkg.sv $(ROOT)/rtl/kvr_icg.sv $(ROOT)/rtl/kvr_ram_1rw.sv \
+  $(ROOT)/rtl/kvr_egress.sv tb_kvr_egress.sv
 
 .PHONY: test clean
 
