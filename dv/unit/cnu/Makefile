@@ -6,6 +6,7 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/cnu
 SEEDS ?= 1 2 3
 CODES ?= 12
+JOBS  ?= 4
 
 # COVERAGE=1 instruments the RTL, and each run writes a .dat file beside its
 # log. A run without its data file counts as one failure.
@@ -20,8 +21,13 @@ CONFIGS := 128:8:6 16:7:4 32:9:8 16:9:6
 RTL := $(ROOT)/rtl
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-DECLFILENAME \
-  --x-assign unique --x-initial unique -O2 \
-  -I$(RTL) --top-module tb_kvr_cnu
+  --x-assign unique --x-initial unique -O2 -I$(RTL)
+
+WEIGH_SOURCES := $(CURDIR)/tb.vlt \
+  $(RTL)/kvr_pkg.sv \
+  $(RTL)/kvr_cnu_recode.sv \
+  $(RTL)/kvr_cnu_lanes.sv \
+  $(CURDIR)/tb_kvr_cnu_weigh.sv
 
 SOURCES := $(CURDIR)/tb.vlt \
   $(RTL)/kvr_pkg.sv \
@@ -39,16 +45,19 @@ SOURCES := $(CURDIR)/tb.vlt \
 .PHONY: test build clean
 
 # =============================================================================
-# Build every configuration in parallel
+# Build every configuration and the weighting sweep in parallel
 # =============================================================================
 
 build:
 	@mkdir -p $(BUILD)
-	@for config in $(CONFIGS); do \
+	@dir=$(BUILD)/weigh; rm -rf $$dir; mkdir -p $$dir; \
+	verilator $(VERILATOR_FLAGS) --top-module tb_kvr_cnu_weigh -Mdir $$dir -o tb -j $(JOBS) \
+	  $(WEIGH_SOURCES) > $$dir/build.log 2>&1 & \
+	for config in $(CONFIGS); do \
 	  zmax=$${config%%:*}; rest=$${config#*:}; app=$${rest%%:*}; weight=$${rest#*:}; \
 	  dir=$(BUILD)/z$${zmax}_a$${app}_w$${weight}; \
 	  rm -rf $$dir; mkdir -p $$dir; \
-	  verilator $(VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $$dir -o tb -j 4 \
+	  verilator $(VERILATOR_FLAGS) $(COV_FLAGS) --top-module tb_kvr_cnu -Mdir $$dir -o tb -j $(JOBS) \
 	    +define+KVR_ZMAX=$$zmax +define+KVR_APP_WIDTH=$$app +define+KVR_WEIGHT_WIDTH=$$weight \
 	    $(SOURCES) > $$dir/build.log 2>&1 & \
 	done; \
@@ -59,8 +68,20 @@ build:
 # =============================================================================
 
 # A build that fails or a run without a summary line counts as one failure.
+# The weighting sweep covers every width pair in one run.
 test: build
 	@passed=0; failed=0; \
+	dir=$(BUILD)/weigh; log=$$dir/run.log; \
+	if [ -x $$dir/tb ]; then $$dir/tb > $$log 2>&1; fi; \
+	line=$$(grep -sE '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	if [ -n "$$line" ] && ! grep -qE 'Assertion failed|%Error' $$log; then \
+	  echo "weigh: $$line"; \
+	  passed=$$((passed + $${line%% passed*})); \
+	  run_failed=$${line##*, }; failed=$$((failed + $${run_failed%% failed})); \
+	else \
+	  echo "weigh: no result or runtime error, see $$dir/build.log and $$log"; \
+	  failed=$$((failed + 1)); \
+	fi; \
 	for config in $(CONFIGS); do \
 	  zmax=$${config%%:*}; rest=$${config#*:}; app=$${rest%%:*}; weight=$${rest#*:}; \
 	  name=z$${zmax}_a$${app}_w$${weight}; dir=$(BUILD)/$$name; \

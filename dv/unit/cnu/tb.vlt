@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*/dv/unit/cnu/tb_kvr_cnu.sv"
 
 // Loop and index variables of the testbench are plain ints
 lint_off -rule UNUSEDSIGNAL -file "*/dv/unit/cnu/tb_kvr_cnu.sv"
+
+// The weighting sweep checks the C2V magnitudes only
+lint_off -rule UNUSEDSIGNAL -file "*/dv/unit/cnu/tb_kvr_cnu_weigh.sv"
