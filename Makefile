@@ -14,7 +14,8 @@ UNITS   := ram rot wram cnu sched csr ingest egress
 LINT_BUILDS := 128 32
 
 .PHONY: ci lint elab test unit-tests model-tests sw-check top-tests \
-        perf accuracy params formal coverage synth pnr mutants equivalence clean
+        perf accuracy params formal coverage synth pnr mutants equivalence \
+        gate-smoke gate-xcheck clean
 
 # =============================================================================
 # CI entry
@@ -99,6 +100,13 @@ synth:
 
 pnr:
 	$(MAKE) --no-print-directory -C $(ROOT)/syn pnr BUILD=$(BUILD)/pnr ZMAX=32
+
+# Gate-level checks of the layout netlist, outside CI (make pnr first)
+gate-smoke:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/gate smoke BUILD=$(BUILD)/gate PNR=$(BUILD)/pnr
+
+gate-xcheck:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/gate xcheck BUILD=$(BUILD)/gate PNR=$(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -620,7 +620,8 @@ IRQ_ENABLE and every profile descriptor register, VALID included. The contents
 of the edge table and the weight memory are undefined after any reset, because
 a reset asserted during a memory write can damage a word. They must be reloaded
 before a profile is set valid again. While ``rst_ni`` is low, every ready and
-valid output and ``irq_o`` are 0, so no transfer is accepted in reset.
+valid output, ``m_axis_tlast`` and ``irq_o`` are 0, so no transfer is
+accepted in reset.
 ``rst_ni`` must be held low for at least one rising edge of ``clk_i``.
 
 The first rising edge of ``clk_i`` with ``rst_ni`` high is edge 1. The

@@ -439,14 +439,21 @@ module kvr_egress
   always_ff @(posedge out_clk) begin
     if (emit_data) begin
       out_data_q <= gear_q[StreamWidth-1:0];
-      out_last_q <= 1'b0;
       for (int b = 0; b < BeatBytes; b++) begin
         out_keep_q[b] <= FillWidth'(b) < fill_q;
       end
     end else begin
       out_data_q <= status_beat;
       out_keep_q <= '1;
-      out_last_q <= 1'b1;
+    end
+  end
+
+  // Reset, so that tlast is known from reset on like the handshake outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_last_q <= 1'b0;
+    end else if (emit_data || emit_status) begin
+      out_last_q <= !emit_data;
     end
   end
 

@@ -9,12 +9,26 @@ ZMAX    ?= 128
 PYTHON  ?= python3
 
 NICKNAME := kvr_top_z$(ZMAX)
-REPORTS  := $(BUILD)/reports/asap7/$(NICKNAME)/base
+FLOW_DIR := asap7/$(NICKNAME)/base
+REPORTS  := $(BUILD)/reports/$(FLOW_DIR)
+LOGS     := $(BUILD)/logs/$(FLOW_DIR)
+UNITS    := $(BUILD)/units
+
+# A keep threshold of zero keeps every module, so no unit is merged into its
+# parent whatever its size
+UNIT_KEEP_SIZE ?= 0
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
          DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(BUILD) ZMAX=$(ZMAX)
 
-.PHONY: synth pnr report check-flow
+ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) \
+               SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
+
+.PHONY: synth synth-flat synth-units report pnr pnr-report check-flow
+
+# One flow run at a time, for memory
+.NOTPARALLEL:
 
 check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -24,17 +38,31 @@ check-flow:
 # Synthesis and timing
 # =============================================================================
 
-synth: check-flow
+# The headline figure comes from the flat run. A second, hierarchical run of
+# the same configuration splits the cells by unit.
+synth: synth-flat synth-units
+	$(MAKE) --no-print-directory report
+
+synth-flat: check-flow
 	$(ORFS) synth
 	$(ORFS) run RUN_SCRIPT=$(SYN)/timing.tcl RUN_LOG_NAME_STEM=1_synth_timing
-	$(PYTHON) $(SYN)/report.py --reports $(REPORTS) --zmax $(ZMAX)
+
+synth-units: check-flow
+	$(ORFS_UNITS) $(UNITS)/results/$(FLOW_DIR)/1_2_yosys.v
 
 report:
-	$(PYTHON) $(SYN)/report.py --reports $(REPORTS) --zmax $(ZMAX)
+	$(PYTHON) $(SYN)/report.py synth --reports $(REPORTS) \
+	  --units $(UNITS)/reports/$(FLOW_DIR) --zmax $(ZMAX)
 
 # =============================================================================
 # Layout
 # =============================================================================
 
-pnr: synth
+pnr: synth-flat
+	$(PYTHON) $(SYN)/report.py synth --reports $(REPORTS) --zmax $(ZMAX)
 	$(ORFS) finish
+	$(ORFS) run RUN_SCRIPT=$(SYN)/finish.tcl RUN_LOG_NAME_STEM=6_finish_corners
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	$(PYTHON) $(SYN)/report.py layout --reports $(REPORTS) --logs $(LOGS)
