@@ -435,3 +435,35 @@ all of the following hold:
 A missing data file, a cover point that is not in the data, a summary line
 that cannot be read, an exclusion pattern that matches no line, or a start or
 stop pattern without its partner counts as a failure.
+
+6. Mutation check
+=================
+
+``make mutants`` checks that the tests catch faults in the RTL. It applies 30
+one-line faults, one at a time, each to its own copy of the tree, and runs the
+test named for it. Half of the faults are in control logic (sequencer,
+register block, ingest, egress and weight memory) and half in the datapath
+(check-node unit and rotator). Their lines were drawn once with ``shuf``, and
+``dv/mutants/mutants.tsv`` holds each fault as file, line, old text, new text
+and test.
+
+A fault is killed when its test fails, and a stop by the testbench's cycle
+watchdog counts as a failure. A build error or a wall-clock time-out is not a
+kill. A fault that survives must get a new test or be proved equivalent with
+eqy (``make equivalence``). At most two faults may be waived, each with a
+written reason in ``dv/mutants/waivers.tsv``.
+
+A row leaves the table only when its mutant does not build or its old text is
+gone from the file. When RTL changes move a line, the row keeps its id and
+takes the new line number. Replacement rows are added by ``draw.py --add``
+with new ids, so that the table keeps its size.
+
+The following table gives the verdicts on the current RTL.
+
+==========================  =====  ==========
+Verdict                     Rows   Ids
+==========================  =====  ==========
+Killed                      26     All others
+Equivalent, proved by eqy   3      17, 21, 22
+Waived                      1      24
+==========================  =====  ==========

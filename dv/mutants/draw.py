@@ -4,8 +4,10 @@
 # -----------------------------------------------------------------------------
 """Draws RTL lines with shuf and picks one fault per line.
 
-Run once; later draws only append rows (--add N). The table is mutants.tsv
-beside this script: id, unit, file, line, old text, new text, test.
+Run once; later draws only append rows (--add, with --control and
+--datapath counts). New ids continue from the largest id in the table. The
+table is mutants.tsv beside this script: id, unit, file, line, old text, new
+text, test.
 """
 
 import argparse
@@ -112,11 +114,15 @@ def main():
         raise SystemExit("mutants.tsv exists; rows are only added (--add)")
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    next_id = len(existing[1:]) + 1 if existing else 1
+    rows = [line.split("\t") for line in existing[1:] if line.strip()]
     out = existing or ["id\tunit\tfile\tline\told\tnew\ttest"]
 
+    # Rows leave the table, so ids continue from the largest one
+    next_id = max((int(row[0]) for row in rows), default=0) + 1
+    taken = {(row[2], int(row[3])) for row in rows}
+
     for prefixes, count in ((CONTROL, args.control), (DATAPATH, args.datapath)):
-        pool = candidates(prefixes)
+        pool = [entry for entry in candidates(prefixes) if entry[:2] not in taken]
         keys = [f"{name}:{number}" for name, number, _ in pool]
         picked = shuf(keys, count, args.seed + next_id)
         lookup = {f"{name}:{number}": (name, number, text) for name, number, text in pool}
@@ -131,7 +137,7 @@ def main():
             next_id += 1
 
     TABLE.write_text("\n".join(out) + "\n")
-    print(f"{next_id - 1} rows in {TABLE.name}")
+    print(f"{len(out) - 1} rows in {TABLE.name}")
 
 
 if __name__ == "__main__":

@@ -11,10 +11,12 @@ waivers.tsv with a reason are reported but do not fail the run.
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
 import subprocess
+import time
 
 # Verilator or C++ build failures, as opposed to a failing check
 BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-[A-Z]+|\.(cpp|h):\d+:\d+: error:|Cannot find file")
@@ -47,15 +49,16 @@ def apply_mutation(rtl, row):
     return True
 
 
-def run_row(row, build, limit):
+def run_row(row, build, limit, make_jobs):
+    start = time.monotonic()
     try:
-        return run_copy(row, build, limit)
+        return (*run_copy(row, build, limit, make_jobs), time.monotonic() - start)
     finally:
         # Each copy holds its own simulator builds, so free the disk as rows end
         shutil.rmtree(build / f"m{int(row['id']):02d}", ignore_errors=True)
 
 
-def run_copy(row, build, limit):
+def run_copy(row, build, limit, make_jobs):
     work = build / f"m{int(row['id']):02d}"
     shutil.rmtree(work, ignore_errors=True)
     src = work / "src"
@@ -78,10 +81,11 @@ def run_copy(row, build, limit):
 
     kind, name = row["test"].split("/", 1)
     if kind == "unit":
-        command = ["make", "-C", str(src / "dv" / "unit" / name), "test", f"BUILD={work / 'build'}"]
+        command = ["make", "-C", str(src / "dv" / "unit" / name), "test", f"BUILD={work / 'build'}",
+                   f"JOBS={make_jobs}"]
     else:
         command = ["make", "-C", str(src / "dv" / "tb"), "test", f"CASE={name}",
-                   f"BUILD={work / 'build'}"]
+                   f"BUILD={work / 'build'}", f"JOBS={make_jobs}"]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
     except subprocess.TimeoutExpired:
@@ -116,9 +120,13 @@ def main():
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
 
+    # Rows share the cores, so each test builds with its own part of them
+    make_jobs = max(1, (os.cpu_count() or 1) // args.jobs)
+
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, verdict, log in pool.map(lambda r: run_row(r, build, args.limit), rows):
+        for row, verdict, log, seconds in pool.map(lambda r: run_row(r, build, args.limit, make_jobs),
+                                                   rows):
             note = ""
             if verdict != "killed":
                 if row["id"] in waived:
@@ -126,7 +134,8 @@ def main():
                 else:
                     failed += 1
                     (build / f"m{int(row['id']):02d}.log").write_text(log)
-            print(f"{row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']:<5} {verdict}{note}")
+            print(f"{row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']:<5} {seconds:5.0f} s  "
+                  f"{verdict}{note}")
     print(f"{len(rows) - failed} passed, {failed} failed")
     raise SystemExit(1 if failed else 0)
 
