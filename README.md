@@ -66,65 +66,146 @@ register header for software is in `sw/`.
 ## Build and test
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-eqy, Icarus Verilog, gcc and Python 3.11 with NumPy. `make elab`,
-`make equivalence`, `make synth` and `make pnr` also need the OpenROAD flow
-with the ASAP7 platform in `$FLOW_HOME`, whose libraries give the macros and
-cells as black boxes.
+eqy, Icarus Verilog, lcov 2, gcc and Python 3.11 with NumPy. `make elab`,
+`make equivalence`, `make synth`, `make pnr` and the gate-level checks also
+need the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`, whose
+libraries give the macros and cells as black boxes. `.ci/run` installs lcov
+and NumPy and runs `make ci`.
 
-| Command         | What it runs                                                      |
-|-----------------|-------------------------------------------------------------------|
-| `make lint`     | Verilator `-Wall` and slang on the default and layout builds      |
-| `make elab`     | Yosys check for latches, loops, undriven and multiply driven nets |
-| `make test`     | Register header check, model self-tests, unit and top-level tests |
-| `make ci`       | `lint`, `elab`, `test`, `formal`, `coverage` and `mutants`, as run by `.ci/run` |
-| `make perf`     | Throughput case, cycles per back-to-back frame                    |
-| `make params`   | Parameter builds, each with a bit-exact smoke run                 |
-| `make accuracy` | Frame error rate against the floating-point model                 |
-| `make formal`   | SymbiYosys proof of the scoreboard, bounded at 22 cycles          |
-| `make coverage` | Line, branch and cover-point coverage of the unit and top tests   |
-| `make mutants`  | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`            |
-| `make equivalence` | eqy proofs of the mutants that no test can kill               |
-| `make synth`    | Synthesis at ZMax 128                                             |
-| `make pnr`      | Place and route at ZMax 32 from the same config and SDC           |
+| Command            | What it runs                                                        |
+|--------------------|---------------------------------------------------------------------|
+| `make lint`        | Verilator `-Wall` and slang on the default and layout builds        |
+| `make elab`        | Yosys check for latches, loops, undriven and multiply driven nets   |
+| `make test`        | Register header check, model self-tests, unit and top-level tests   |
+| `make formal`      | SymbiYosys proofs of the scoreboard and of the edge stream          |
+| `make coverage`    | Line and branch coverage by `verilator_coverage` and lcov, and the test plan's cover points |
+| `make mutants`     | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`              |
+| `make params`      | Parameter builds, each with multi-frame bit-exact cases, the weighting and ingest sweeps and the register map |
+| `make ci`          | `lint`, `elab`, `test`, `formal`, `coverage`, `mutants` and `params`, as run by `.ci/run` |
+| `make perf`        | Throughput case, cycles per back-to-back frame                      |
+| `make accuracy`    | Frame error rate against the floating-point model                   |
+| `make equivalence` | eqy proofs of the mutants that no test can kill                     |
+| `make synth`       | Flat synthesis at ZMax 128, and a hierarchical run for cells per unit |
+| `make pnr`         | Place and route at ZMax 32 from the same config and SDC             |
+| `make gate-smoke`  | Smoke case on the synthesized ZMax 32 netlist (after `make pnr`)    |
+| `make gate-xcheck` | Control outputs known after reset, netlist started from X in Icarus |
 
-Build products go to `build/`. `make ci` needs about 10 GB of free disk
-for its simulator builds.
+Build products go to `build/`. `make ci` needs about 10 GB of free disk for
+its simulator builds. The runs outside CI are `perf`, `accuracy`,
+`equivalence`, `synth`, `pnr`, `gate-smoke` and `gate-xcheck`.
+`.ci/run` took 2,057 s (34 minutes) on an eight-core machine on which two
+synthesis runs and a gate-level build ran at the same time for most of it.
+It has not been timed on an idle machine, where the specification's aim is
+half an hour.
+
+### Layout setup
+
+`syn/config.mk` sizes the core for 40% utilization at an aspect ratio of 1
+with a 2 um margin. At ZMax 32 this gives a core of 56,659 square micrometres
+for 22,849 of cells and macros, and the low utilization leaves routing room
+around the 38 macros. The placement density of 0.60 is the platform default.
+The macro halo is 2 um instead of the platform's 10 um, because a 10 um ring
+around each macro would block most of the core. `make pnr` ends with a report
+of routed and unrouted nets, router DRC violations, worst and total negative
+setup and hold slack at the WC and BC corners, cells, macros and core area.
 
 ## Measured results
 
-The following table lists the targets and the make target that measures each.
+The following table lists the targets and the make target that measured each.
 
-| Result                                                     | Target        | Measured         | Measured by     |
-|------------------------------------------------------------|---------------|------------------|-----------------|
-| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations  | at most 1,800 | 1,510            | `make perf`     |
-| Frame errors where floating point fails 5% of 4,000 frames | at most 7.5%  | 5.90%            | `make accuracy` |
-| Standard cells per lane at ZMax 128, macros apart          | at most 700   | 1,206 (missed)   | `make synth`    |
-| Worst setup slack at 320 MHz, ZMax 128, before placement   | at least 0    | +118 ps          | `make synth`    |
-| Routed at ZMax 32, router DRC and slack at both corners    | clean         | not run          | `make pnr`      |
+| Result                                                     | Target        | Measured          | Measured by     |
+|------------------------------------------------------------|---------------|-------------------|-----------------|
+| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations  | at most 1,800 | 1,510             | `make perf`     |
+| Frame errors where floating point fails 5% of 4,000 frames | at most 7.5%  | 5.90%             | `make accuracy` |
+| Standard cells per lane at ZMax 128, macros apart          | at most 700   | 1,096 (missed)    | `make synth`    |
+| Worst setup slack at 320 MHz, ZMax 128, before placement   | at least 0    | +118 ps           | `make synth`    |
+| Routed at ZMax 32, router DRC and slack at both corners    | clean         | not completed     | `make pnr`      |
 
-The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
-and every RTL frame is bit-exact against the fixed-point model. The synthesis
-at ZMax 128 has 154,337 standard cells and 182 macros. The
-throughput figure is the steady-state interval between status beats of six
-back-to-back frames with early termination off.
+The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB.
+That accuracy run was made before the latest area changes, and those changes
+were checked bit-exact against the fixed-point model by the CI suite, not by a
+new accuracy run. The throughput figure is the steady-state interval between
+status beats of six back-to-back frames with early termination off.
+
+The synthesis at ZMax 128 has 140,299 standard cells and 183 macros. The
+hierarchical run of the same configuration splits the cells by unit as the
+following table shows. It keeps every unit boundary, so its total is higher
+than the flat figure.
+
+| Unit                       | Cells   | Per lane |
+|----------------------------|---------|----------|
+| kvr_cnu_lanes              | 117,230 |    915.9 |
+| kvr_cnu outside the lanes  |     990 |      7.7 |
+| kvr_rot                    |  14,490 |    113.2 |
+| kvr_csr                    |   3,857 |     30.1 |
+| kvr_ingest                 |   5,048 |     39.4 |
+| kvr_egress                 |   2,939 |     23.0 |
+| kvr_sched                  |     464 |      3.6 |
+| kvr_sched_fetch            |     914 |      7.1 |
+| kvr_sched_issue            |   2,650 |     20.7 |
+| kvr_sched_wback            |     506 |      4.0 |
+| kvr_sched_verdict          |     418 |      3.3 |
+| kvr_wram                   |   2,363 |     18.5 |
+| kvr_top own logic          |   1,397 |     10.9 |
+| Total, hierarchical        | 153,266 |   1197.4 |
+| Flat run                   | 140,299 |   1096.1 |
 
 ## Known issues
 
-- Area is 1,206 standard cells per lane against 700 (`make synth`). Two
-  reduction passes took it from 1,384. The two weighting circuits of each
-  lane (old C2V rebuild and new C2V) and the two-minimum update dominate, and
-  the compressed message storage needs the read-side rebuild.
-- The scoreboard proof of `make formal` is bounded at 22 cycles. k-induction
-  and abc pdr did not converge on the harness, so no unbounded proof exists.
-  The proof covers the issue, write-back and verdict logic of `kvr_sched`,
-  not its edge fetch or frame control, which only the unit testbench checks.
-- `make pnr` (layout at ZMax 32) and the gate-level Icarus run of the
-  synthesized netlist from unknown state have not been run.
+Every item below has a line and a reason. None is a known data corruption or
+hang.
+
+- Area is 1,096 standard cells per lane against 700 (`make synth`, ZMax 128).
+  The last round took it from 1,206 with three-way select levels in the
+  rotator (144 to 113 cells per lane in a synthesis of the rotator alone),
+  clock-gated registers in the register block, ingest, egress and sequencer,
+  and the write-order lists in a register file. The two weighting circuits of
+  each lane are about 515 of the lanes' cells per lane. Restricted-column
+  arrays, a per-weight saturation limit and a plain multiplier were compared,
+  and none was smaller in the flat synthesis. The only change found that comes
+  near 700 stores the weighted C2V magnitude, which the compressed message
+  storage of the specification rules out.
+- A one-stage rotator fed straight from the APP memory, with the APP read
+  moved two cycles later, saved about 1,900 cells at ZMax 128 in a synthesis of
+  the rotator alone. It only does so with each rotation level kept as its own
+  module, because flat synthesis grows that network to 26,640 cells, and it
+  changes the pipeline, so it has not been taken.
+- `make pnr` has not completed, so the release criteria of the specification
+  are not met yet. The one run so far, on the RTL before the latest area
+  changes (59,915 cells and 38 macros at ZMax 32), had no global-route
+  overflow and +1,374 ps of setup slack after clock-tree synthesis. Its first
+  detailed-routing pass took 58 minutes and left 18,118 violations, most of
+  them end-of-line keep-out and spacing on M2, and the run was stopped in the
+  second pass.
+- The gate-level checks ran on the synthesized ZMax 32 netlist of the current
+  RTL (52,552 cells), not on a routed one. `make gate-xcheck` passed, with
+  every listed control output known for 400 cycles after reset, and
+  `make gate-smoke` passed its case. The smoke build uses simple models of
+  three sequential cells (`DFFHQx4`, `DFFASRHQNx1`, `ICGx1`), because Verilator
+  passes data through two of the library's flop models on one clock edge. The
+  Icarus check uses the library models.
+- The scoreboard proof of `make formal` holds in every state of a decode
+  (k-induction of length 2 with helper invariants), and a second proof shows
+  that the prefetch queue of `kvr_sched_fetch` presents the edge stream that
+  the first one assumes. That no write-back follows the end of a decode is
+  proved to 22 cycles only. The frame control of `kvr_sched` (frame accept,
+  copy, final pass, back-to-back decodes) is outside the proofs and is checked
+  by the `sched` unit testbench and the top-level cases. That `kvr_sched` pops
+  only a valid entry and never pops, starts or flushes in the same cycle links
+  the two proofs and is argued, not proved.
 - Mutant 24 of `dv/mutants/mutants.tsv` survives and is waived without a
   proof. Its extra loop pass writes past the end of two arrays, which is
-  equivalent by inspection. The eqy setup for `kvr_cnu` at ZMax 16
-  (`dv/mutants/eqy/cnu.eqy`) splits into tens of thousands of partitions and
-  proved about 2,200 of them in 25 minutes before it was stopped.
-- The record memories at ZMax 128 tile into 109 `fakeregfile_32x46` macros,
-  most of whose rows are unused. Macro area is counted apart from the cell
-  target but is larger than it needs to be.
+  equivalent by inspection. The eqy setup for `kvr_cnu` splits into tens of
+  thousands of partitions and has not finished.
+- The coverage figures count as a branch every coverage point on a line that
+  holds more than one, which is looser than a count of decisions, so the 90%
+  gate of `make coverage` is easy to meet.
+- The clock gates of reset registers in `kvr_csr` and `kvr_egress` drive the gate's test enable from the inverted reset, so that
+  the registers see a clock in reset. Scan insertion would have to combine it
+  with the real scan enable.
+- The record memories at ZMax 128 use 12 and 3 of the 32 rows of their 109
+  `fakeregfile_32x46` macros. No macro of the platform with a read and a
+  write port is smaller per bit of width (architecture section 7).
+- No top-level case reaches a counter wrap at 2^32, checks the one-cycle
+  delay of a host access to the edge table, or sends a job with both the
+  length-error and the profile-error flag.
