@@ -101,9 +101,9 @@ half an hour.
 ### Layout setup
 
 `syn/config.mk` sizes the core for 40% utilization at an aspect ratio of 1
-with a 2 um margin. At ZMax 32 this gives a core of 56,659 square micrometres
-for 22,849 of cells and macros, and the low utilization leaves routing room
-around the 38 macros. The placement density of 0.60 is the platform default.
+with a 2 um margin. In the layout run listed under known issues this gave a
+core of 56,659 square micrometres for 22,849 of cells and macros at ZMax 32,
+and the low utilization leaves routing room around the macros. The placement density of 0.60 is the platform default.
 The macro halo is 2 um instead of the platform's 10 um, because a 10 um ring
 around each macro would block most of the core. `make pnr` ends with a report
 of routed and unrouted nets, router DRC violations, worst and total negative
