@@ -128,6 +128,12 @@ Case                        Content
                             its result is held, neighbour reload
 ``test_reset_idle``         Reset with nothing in flight, then each kind of
                             first-cycle access
+``test_edge_access``        Edge table reads, writes read back at once and
+                            same-cycle pairs during decoding, then a job on
+                            the entries rewritten meanwhile
+``test_both_errors``        Malformed profiles with short and long frames,
+                            status flags, both counters and each interrupt
+                            bit cleared alone
 ``regs_access``             Directed register access script
 ==========================  ===================================================
 
@@ -256,13 +262,13 @@ Results and status beat        6.2,     egress      All                         
 Output backpressure            4.2,     egress      ``test_reload_refused``,    ``cov_output_backpressure``,
                                9.1                  all with a sink stall       ``cov_status_backpressure``,
                                                                                 ``cov_output_long_stall``
-Length errors                  9.2      ingest      ``test_length_errors``      ``cov_length_short``,
-                                                                                ``cov_length_short_first_beat``,
+Length errors                  9.2      ingest      ``test_length_errors``,     ``cov_length_short``,
+                                                    ``test_both_errors``        ``cov_length_short_first_beat``,
                                                                                 ``cov_length_long``,
                                                                                 ``cov_drop_without_job``,
                                                                                 ``cov_status_length_error``
-Profile errors of each kind    9.3      sched       ``test_profile_errors``     ``cov_perr_column``,
-                                                                                ``cov_perr_shift``,
+Profile errors of each kind    9.3      sched       ``test_profile_errors``,    ``cov_perr_column``,
+                                                    ``test_both_errors``        ``cov_perr_shift``,
                                                                                 ``cov_perr_degree_limit``,
                                                                                 ``cov_perr_missing_last``,
                                                                                 ``cov_perr_write_order``,
@@ -278,7 +284,8 @@ Reset in operation             10       all         ``test_reset``,             
                                                                                 ``cov_reset_mid_write``
 Concurrent requests            11       csr         ``test_same_cycle``,        ``cov_read_write_together``,
                                                     ``test_races``,             ``cov_reload_while_decoding``
-                                                    ``test_shared_ranges``
+                                                    ``test_shared_ranges``,
+                                                    ``test_edge_access``
 Lifting sizes and profiles     1, 3     rot, cnu    ``test_z16_shifts``,        ``cov_job_z_min``,
                                                     ``test_eight_profiles``,    ``cov_job_z_max``,
                                                     ``test_profile_switch``     ``cov_job_largest_code``,

@@ -23,7 +23,7 @@ from kvr_case import (Case, beats_of, job_word, OKAY, SLVERR, prof_addr,  # noqa
                       REG_QUEUE, REG_IRQ_STATUS, REG_IRQ_ENABLE,
                       COUNTER_REGS, REG_CNT_DONE, REG_CNT_CONV,
                       REG_CNT_WR_REF, REG_CNT_SUB_REF, REG_CNT_LEN,
-                      REG_CNT_PROF)
+                      REG_CNT_PROF, IRQ_DONE, IRQ_LEN, IRQ_PROF)
 
 TESTS = {}
 
@@ -518,14 +518,9 @@ def test_eight_profiles_et(args, rng):
     return case
 
 
-@test
-def test_profile_errors(args, rng):
-    case = new_case(args, 'test_profile_errors: one malformed profile of each '
-                    'kind')
-    z = lifting(args, args.zmax)
-    weights = cg.trained_weights(rng, case.cfg)
-    code = cg.random_code(rng, 3, 10, z)
-    loader = Loader(case)
+def load_malformed(case, loader, rng, args, code, weights):
+    """Profiles 0 to 6, each malformed in one way, with their codes."""
+    z = code.z
     kinds = []
 
     def broken(p, name, change, profile_z=z):
@@ -567,6 +562,18 @@ def test_profile_errors(args, rng):
     profile.edges[-1].last = False
     loader.load_profile(6, profile, weights, 4)
     kinds.append((6, 'layer longer than 32 entries', wide))
+    return kinds
+
+
+@test
+def test_profile_errors(args, rng):
+    case = new_case(args, 'test_profile_errors: one malformed profile of each '
+                    'kind')
+    z = lifting(args, args.zmax)
+    weights = cg.trained_weights(rng, case.cfg)
+    code = cg.random_code(rng, 3, 10, z)
+    loader = Loader(case)
+    kinds = load_malformed(case, loader, rng, args, code, weights)
 
     loader.load(7, code, weights, 4)
     specs = []
@@ -2006,6 +2013,170 @@ def test_reset_idle(args, rng):
     case.attach([job], [frame])
     case.queue_job(job, inputs=False)
     case.drain()
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Edge table access during decoding
+# =============================================================================
+
+EDGE_ROUNDS = 64
+
+
+@test
+def test_edge_access(args, rng):
+    case = new_case(args, 'test_edge_access: host edge table accesses while '
+                    'frames decode')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 12, 48, z)
+    spare = cg.random_code(rng, 4, 16, lifting(args, args.zmax // 2))
+    weights = cg.trained_weights(rng, case.cfg)
+    loader = Loader(case)
+    loader.load(0, code, weights, MAX_ITER)
+    spare_profile = loader.load(1, spare, weights, 4)
+    base = case.prof[0][PROF_BASE]
+    count = case.prof[0][PROF_COUNT]
+    in_use = list(range(base, base + count))
+    free = [e for e in range(MAX_EDGES) if not base <= e < base + count]
+    written = [e for e in free if e in case.edges]
+    decoding = 4
+
+    def entry(choices):
+        return int(rng.choice(choices))
+
+    def word():
+        return int(rng.integers(1 << 32))
+
+    # The last job gets its frame only after the accesses, so profile 0
+    # stays in use throughout whatever the decoding time.
+    case.comment('five jobs on profile 0, the fifth frame held back')
+    jobs = [case.submit(0, MAX_ITER, False, resp=OKAY) for _ in range(5)]
+    case.attach(jobs, frames_for(rng, code, 5, 3.0))
+    for job in jobs[:-1]:
+        case.queue_job(job)
+    case.queue_job(jobs[-1], inputs=False)
+
+    for round_index in range(EDGE_ROUNDS):
+        case.comment(f'accesses while decoding, round {round_index}')
+        case.poll(REG_STATUS, decoding, decoding)
+        case.mark(f'round{round_index}')
+        ends = (base, base + count - 1) if round_index % 4 == 0 else ()
+        for e in ends + tuple(entry(in_use) for _ in range(3)):
+            case.rd(edge_addr(e))
+
+        for _ in range(2):
+            e = entry(free)
+            case.wr(edge_addr(e), word(), OKAY)
+            case.rd(edge_addr(e))
+            written.append(e)
+        case.wr(edge_addr(base + count), word(), OKAY)
+        case.rd(edge_addr(base + count))
+
+        e = entry(free)
+        case.wrrd(edge_addr(e), word(), edge_addr(e))
+        case.wrrd(edge_addr(entry(free)), word(), edge_addr(entry(in_use)))
+        case.wrrd(edge_addr(entry(in_use)), word(), edge_addr(entry(written)))
+
+        e = entry(in_use)
+        case.wr(edge_addr(e), word(), SLVERR)
+        case.rd(edge_addr(e))
+        case.rd(edge_addr(entry(written)))
+
+    case.comment('profile 1 rewritten while profile 0 decodes')
+    case.poll(REG_STATUS, decoding, decoding)
+    for k, edge in enumerate(spare_profile.edges):
+        e = spare_profile.edge_base + k
+        case.wr(edge_addr(e), word(), OKAY)
+        case.wr(edge_addr(e), edge.word(case.cfg), OKAY)
+        case.rd(edge_addr(e))
+    case.rd(REG_CNT_WR_REF)
+    case.mark('accesses_done')
+    queue_input(case, jobs[-1].beats)
+    case.drain()
+
+    case.comment('profile 1 decodes with the entries written during decoding')
+    case.rd(prof_addr(1, PROF_VALID))
+    case.run_jobs(jobs_on(1, 4, True, frames_for(rng, spare, 2, 3.0)))
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Length and profile errors in one job
+# =============================================================================
+
+@test
+def test_both_errors(args, rng):
+    case = new_case(args, 'test_both_errors: malformed profiles fed short and '
+                    'long frames')
+    z = lifting(args, args.zmax)
+    weights = cg.trained_weights(rng, case.cfg)
+    code = cg.random_code(rng, 3, 10, z)
+    loader = Loader(case)
+    kinds = load_malformed(case, loader, rng, args, code, weights)
+    loader.load(7, code, weights, 4)
+    case.enable_irq((1 << IRQ_LEN) | (1 << IRQ_PROF))
+
+    def shortened(beats):
+        end = int(rng.integers(len(beats) - 1)) + 1
+        out = [list(beat) for beat in beats[:end]]
+        out[-1][0] = True
+        return out
+
+    def lengthened(beats):
+        out = [list(beat) for beat in beats]
+        out[-1][0] = False
+        extra = int(rng.integers(1, 9))
+        out += [[k == extra - 1, int(rng.integers(1 << 63))]
+                for k in range(extra)]
+        return out
+
+    def flags(job):
+        return job.result['length_error'], job.result['profile_error']
+
+    # Each flag is cleared on its own, so irq_o must stay high on the other
+    def run_one(p, beats, et_en, expected):
+        job = case.run_jobs([(p, 4, et_en, beats)])[0]
+        assert flags(job) == expected
+        case.check_counters()
+        for bit in (IRQ_LEN, IRQ_PROF, IRQ_DONE):
+            case.clear_irq(1 << bit)
+            case.wait(4)
+            case.irq()
+            case.rd(REG_IRQ_STATUS)
+
+    for index, (p, name, c) in enumerate(kinds):
+        case.comment(f'{name}, short frame')
+        frames = frames_for(rng, c, 2, 3.0)
+        run_one(p, shortened(frames[0]), index % 2 == 0, (True, True))
+        case.comment(f'{name}, long frame')
+        run_one(p, lengthened(frames[1]), index % 2 == 1, (True, True))
+        if index % 2 == 0:
+            case.comment('good profile, short frame')
+            beats = shortened(frames_for(rng, code, 1, 3.0)[0])
+            run_one(7, beats, True, (True, False))
+        else:
+            case.comment(f'{name}, exact frame')
+            run_one(p, frames_for(rng, c, 1, 3.0)[0], False, (False, True))
+
+    case.comment('both flags with the next job waiting')
+    (p0, _, c0), (p3, _, c3) = kinds[0], kinds[3]
+    good = frames_for(rng, code, 2, 3.0)
+    specs = [(p0, 4, False, lengthened(frames_for(rng, c0, 1, 3.0)[0])),
+             (7, 4, True, good[0]),
+             (p3, 4, True, shortened(frames_for(rng, c3, 1, 3.0)[0])),
+             (7, 4, False, lengthened(good[1]))]
+    jobs = case.run_jobs(specs)
+    assert [flags(job) for job in jobs] == [(True, True), (False, False),
+                                             (True, True), (True, False)]
+    case.check_counters()
+
+    case.comment('counter clear, then the converged count is exact again')
+    case.wr(REG_CTRL, 1, OKAY)
+    case.clear_irq()
+    case.check_counters()
+    case.run_jobs(jobs_on(7, 4, True, frames_for(rng, code, 2, 3.5)))
     case.finish()
     return case
 

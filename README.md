@@ -206,6 +206,8 @@ hang.
 - The record memories at ZMax 128 use 12 and 3 of the 32 rows of their 109
   `fakeregfile_32x46` macros. No macro of the platform with a read and a
   write port is smaller per bit of width (architecture section 7).
-- No top-level case reaches a counter wrap at 2^32, checks the one-cycle
-  delay of a host access to the edge table, or sends a job with both the
-  length-error and the profile-error flag.
+- No top-level case reaches a counter wrap at 2^32, because the counters
+  are read-only and about 10^10 bus cycles would be needed. No case measures
+  the one-cycle bound on a host access to the edge table during decoding,
+  because the testbench compares no cycle counts. `test_edge_access` checks
+  the values such accesses return and the decoding that follows them.
