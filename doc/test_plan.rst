@@ -134,6 +134,11 @@ Case                        Content
 ``test_both_errors``        Malformed profiles with short and long frames,
                             status flags, both counters and each interrupt
                             bit cleared alone
+``test_status_range``       Tags over all 16 bits, BITS_CHANGED up to COLS x Z
+``test_valid_clear``        VALID cleared by each field, checks at wide values
+``test_irq_sources``        Each interrupt bit alone, enable and clear timing
+``test_smallest_code``      One column, one layer, one entry, two-beat frames
+``test_verdict_terms``      Verdict held off by flips, relapse before the cap
 ``regs_access``             Directed register access script
 ==========================  ===================================================
 

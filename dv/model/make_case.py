@@ -14,7 +14,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from kvr_model import (Config, Edge, Profile, decode, data_beats,  # noqa: E402
                        status_word, MAX_ITER, MAX_LAYERS, MAX_EDGES,
-                       LLR_MIN, LLR_MAX, STREAM_BYTES)
+                       LLR_MIN, LLR_MAX, STREAM_BYTES, descriptor_ok,
+                       parse_profile, saturate_llr)
 import kvr_codegen as cg  # noqa: E402
 from kvr_case import (Case, beats_of, job_word, OKAY, SLVERR, prof_addr,  # noqa: E402
                       edge_addr, weight_addr, PROF_Z, PROF_LAYERS, PROF_COLS,
@@ -23,7 +24,8 @@ from kvr_case import (Case, beats_of, job_word, OKAY, SLVERR, prof_addr,  # noqa
                       REG_QUEUE, REG_IRQ_STATUS, REG_IRQ_ENABLE,
                       COUNTER_REGS, REG_CNT_DONE, REG_CNT_CONV,
                       REG_CNT_WR_REF, REG_CNT_SUB_REF, REG_CNT_LEN,
-                      REG_CNT_PROF, IRQ_DONE, IRQ_LEN, IRQ_PROF)
+                      REG_CNT_PROF, IRQ_DONE, IRQ_SUB_REF, IRQ_WR_REF,
+                      IRQ_LEN, IRQ_PROF)
 
 TESTS = {}
 
@@ -2177,6 +2179,372 @@ def test_both_errors(args, rng):
     case.clear_irq()
     case.check_counters()
     case.run_jobs(jobs_on(7, 4, True, frames_for(rng, code, 2, 3.5)))
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Status beat fields at their widest
+# =============================================================================
+
+def odd_layer_profile(rng, z, base):
+    """Twelve layers of odd degree that hold every one of 48 columns once."""
+    degrees = [5] * 8 + [3, 3, 1, 1]
+    columns = [int(c) for c in rng.permutation(48)]
+    edges = []
+    start = 0
+    for degree in degrees:
+        layer = columns[start:start + degree]
+        order = [int(k) for k in rng.permutation(degree)]
+        for k, col in enumerate(layer):
+            edges.append(Edge(col, int(rng.integers(z)), k == degree - 1,
+                              order[k]))
+        start += degree
+    return Profile(z, len(degrees), 48, 48, base, edges)
+
+
+@test
+def test_status_range(args, rng):
+    case = new_case(args, 'test_status_range: tags over all 16 bits, '
+                    'BITS_CHANGED up to COLS * Z, 48 information columns')
+    z = lifting(args, args.zmax)
+    profile = odd_layer_profile(rng, z, 0)
+    weights, offsets = cg.plain_weights(case.cfg)
+    case.load_profile(0, profile, weights, offsets, 4)
+    bits = profile.cols * z
+
+    # An LLR of -1 in every lane of an odd layer meets a sign product of 1
+    # and a check value of +1, so every decision turns to 0 in iteration 0.
+    # Other frames spread BITS_CHANGED over the counts between.
+    frames = [np.full(bits, -1)]
+    for share in (0.97, 0.9, 0.75, 0.5, 0.3):
+        llr = rng.integers(-31, 32, size=bits)
+        llr[rng.random(bits) < share] = -1
+        frames.append(llr)
+    frames.append(np.where(rng.random(bits) < 0.5, -128, 127))
+    frames.append(rng.integers(-128, 128, size=bits))
+
+    tags = [0xFFFF, 0x8000, 0x7FFF, 0x0000, 0xF0F0, 0x0F0F, 0xA5A5, 0x5A5A]
+    plans = [(1, False), (1, True), (4, False), (2, True), (3, False),
+             (1, False), (4, True), (2, False)]
+    jobs = []
+    for tag, (cap, et_en) in zip(tags, plans):
+        jobs.append(case.submit(0, cap, et_en, tag=tag, resp=OKAY))
+    case.attach(jobs, [beats_of(llr) for llr in frames])
+    for job in jobs:
+        case.queue_job(job)
+    case.drain()
+
+    changed = [job.result['changed'] for job in jobs]
+    assert changed[0] == bits
+    assert len(set(changed)) >= 6
+    case.finish()
+    return case
+
+
+# =============================================================================
+# VALID against every descriptor field
+# =============================================================================
+
+@test
+def test_valid_clear(args, rng):
+    case = new_case(args, 'test_valid_clear: each field write clears VALID, '
+                    'field checks at the widest values')
+    cfg = case.cfg
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 3, 10, z)
+    Loader(case).load(0, code, cg.trained_weights(rng, cfg), 4)
+
+    case.comment('a write of the same value to any field clears VALID')
+    for index in range(PROF_VALID):
+        case.wr(prof_addr(0, index), case.prof[0][index], OKAY)
+        case.rd(prof_addr(0, PROF_VALID))
+        case.submit(0, 4, False, resp=SLVERR)
+        case.wr(prof_addr(0, PROF_VALID), 1, OKAY)
+        case.rd(prof_addr(0, PROF_VALID))
+
+    case.comment('VALID takes bit 0 only')
+    case.wr(prof_addr(0, PROF_VALID), 0xFFFFFFFE, OKAY)
+    case.rd(prof_addr(0, PROF_VALID))
+    case.wr(prof_addr(0, PROF_VALID), 0xFFFFFFFF, OKAY)
+    case.rd(prof_addr(0, PROF_VALID))
+
+    # Sums and fields past the width of a narrow adder or compare, each
+    # beside otherwise legal fields
+    case.comment('one field out of range at its widest')
+    legal = [16, 1, 1, 1, 0, 1]
+    top = [cfg.zmax, 12, 48, 48, 0, 512]
+    faults = [{PROF_BASE: 511, PROF_COUNT: 513},
+              {PROF_BASE: 1, PROF_COUNT: 1023},
+              {PROF_BASE: 256, PROF_COUNT: 768},
+              {PROF_BASE: 0, PROF_COUNT: 513},
+              {PROF_BASE: 0, PROF_COUNT: 1023},
+              {PROF_BASE: 511, PROF_COUNT: 2},
+              {PROF_LAYERS: 15},
+              {PROF_COLS: 63, PROF_INFO: 1},
+              {PROF_COLS: 48, PROF_INFO: 63},
+              {PROF_COLS: 1, PROF_INFO: 2},
+              {PROF_Z: 0x100 | cfg.zmax},
+              {PROF_Z: 0x1F8},
+              {PROF_Z: cfg.zmax + 8},
+              {PROF_Z: 17},
+              {PROF_Z: cfg.zmax | 4}]
+    for base in (legal, top):
+        for fault in faults:
+            fields = list(base)
+            for index, value in fault.items():
+                fields[index] = value
+            if descriptor_ok(*fields, cfg):
+                continue
+            for index, value in enumerate(fields):
+                case.wr(prof_addr(1, index), value, OKAY)
+            case.wr(prof_addr(1, PROF_VALID), 1, SLVERR)
+            case.rd(prof_addr(1, PROF_VALID))
+            for index in fault:
+                case.rd(prof_addr(1, index))
+    case.submit(1, 4, False, resp=SLVERR)
+
+    case.comment('limits that pass')
+    for fields in ([16, 1, 1, 1, 511, 1], [cfg.zmax, 12, 48, 48, 0, 512],
+                   [16, 12, 48, 1, 256, 256], [cfg.zmax, 1, 1, 1, 1, 511]):
+        for index, value in enumerate(fields):
+            case.wr(prof_addr(1, index), value, OKAY)
+        case.wr(prof_addr(1, PROF_VALID), 1, OKAY)
+        case.rd(prof_addr(1, PROF_VALID))
+    case.wr(prof_addr(1, PROF_VALID), 0, OKAY)
+
+    case.comment('profile 0 still decodes')
+    case.run_jobs(jobs_on(0, 4, True, frames_for(rng, code, 2, 3.5)))
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Interrupt sources one at a time
+# =============================================================================
+
+@test
+def test_irq_sources(args, rng):
+    case = new_case(args, 'test_irq_sources: each interrupt bit alone raises '
+                    'irq_o, enable and clear act within one cycle')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 3, 10, z)
+    weights = cg.trained_weights(rng, case.cfg)
+    loader = Loader(case)
+    loader.load(0, code, weights, 4)
+    broken = cg.make_profile(code, loader.next_base)
+    broken.edges[1].col = code.cols + 2
+    loader.load_profile(1, broken, weights, 4)
+    for index, value in enumerate([z, 13, 10, 4, 0, 1]):
+        case.wr(prof_addr(2, index), value, OKAY)
+
+    # A register changes no later than the response of its write, and irq_o
+    # follows one cycle after, so two edges after the response must show it
+    def settle():
+        case.wait(2)
+        case.irq()
+
+    def good_job():
+        case.run_jobs(jobs_on(0, 4, False, frames_for(rng, code, 1, 3.5)))
+
+    def short_job():
+        beats = [list(beat) for beat in frames_for(rng, code, 1, 3.5)[0]]
+        beats = beats[:len(beats) // 2]
+        beats[-1][0] = True
+        job = case.run_jobs(jobs_on(0, 4, True, [beats]))[0]
+        assert job.result['length_error']
+
+    def broken_job():
+        job = case.run_jobs(jobs_on(1, 4, False,
+                                    frames_for(rng, code, 1, 3.5)))[0]
+        assert job.result['profile_error'] and not job.result['length_error']
+
+    events = {IRQ_DONE: good_job,
+              IRQ_SUB_REF: lambda: case.submit(0, 0, False, resp=SLVERR),
+              IRQ_WR_REF: lambda: case.wr(prof_addr(2, PROF_VALID), 1, SLVERR),
+              IRQ_LEN: short_job,
+              IRQ_PROF: broken_job}
+
+    # Every job sets JOB_DONE, so with that bit enabled only the register
+    # events may come first
+    job_events = (IRQ_DONE, IRQ_LEN, IRQ_PROF)
+    for bit, event in events.items():
+        case.comment(f'interrupt bit {bit} enabled alone')
+        case.clear_irq()
+        case.enable_irq(1 << bit)
+        settle()
+        for other, cause in events.items():
+            if other == bit or (bit == IRQ_DONE and other in job_events):
+                continue
+            cause()
+        case.rd(REG_IRQ_STATUS)
+        settle()
+        event()
+        case.wait(8)
+        assert case.irq_status & case.irq_enable
+        case.irq()
+        case.rd(REG_IRQ_STATUS)
+
+        case.comment('clearing the other bits keeps irq_o high')
+        case.clear_irq(0x1F & ~(1 << bit))
+        settle()
+        case.wait(40)
+        case.irq()
+
+        case.comment('disable, enable, clear')
+        case.enable_irq(0)
+        settle()
+        case.enable_irq(1 << bit)
+        settle()
+        case.clear_irq(1 << bit)
+        settle()
+        case.rd(REG_IRQ_STATUS)
+    case.enable_irq(0)
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Smallest code
+# =============================================================================
+
+@test
+def test_smallest_code(args, rng):
+    case = new_case(args, 'test_smallest_code: one column, one layer, one '
+                    'entry, two-beat frames among long ones')
+    z = lifting(args, args.zmax)
+    weights, offsets = cg.wild_weights(rng, case.cfg)
+    tiny = Profile(16, 1, 1, 1, 511, [Edge(0, int(rng.integers(16)), True, 0)])
+    wide = Profile(z, 1, 1, 1, 510, [Edge(0, int(rng.integers(z)), True, 0)])
+    case.load_profile(0, tiny, weights, offsets, MAX_ITER)
+    case.load_profile(1, wide, weights, offsets, MAX_ITER)
+    code = cg.random_code(rng, 3, 10, z)
+    Loader(case).load(2, code, cg.trained_weights(rng, case.cfg), 6)
+
+    def frame(profile, kind):
+        bits = profile.cols * profile.z
+        if kind == 'positive':
+            return beats_of(rng.integers(0, 128, size=bits))
+        if kind == 'weak':
+            return beats_of(rng.integers(-40, 8, size=bits))
+        return beats_of(rng.integers(-128, 128, size=bits))
+
+    # back to back, caps 1 and 32, early termination on and off
+    specs = []
+    for kind in ('positive', 'weak', 'random'):
+        for cap, et_en in ((1, False), (32, True), (32, False), (5, True)):
+            specs.append((0, cap, et_en, frame(tiny, kind)))
+            specs.append((1, cap, et_en, frame(wide, kind)))
+    normal = frames_for(rng, code, 4, 3.0)
+    for index, beats in enumerate(normal):
+        specs.insert(6 * index + 3, (2, 6, index % 2 == 0, beats))
+    case.run_jobs(specs)
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Convergence verdict terms
+# =============================================================================
+
+def verdict_trace(profile, weights, offsets, llr, cap, cfg):
+    """Layer check and flip terms of every iteration, decoded one layer at a
+    time by the rules of the decoding section."""
+    layers = parse_profile(profile, cfg).layers
+    limit = cfg.app_max
+    frac = cfg.frac_bits
+    z = profile.z
+    app = saturate_llr(llr).reshape(profile.cols, z).copy()
+    old = {}
+    lanes = np.arange(z)
+    terms = []
+    for t in range(cap):
+        checks_pass = True
+        flipped = False
+        for layer in layers:
+            degree = layer.cols.size
+            bits = [(lanes + s) % z for s in layer.shifts]
+            read = [app[c][b].copy() for c, b in zip(layer.cols, bits)]
+            v2c = [np.clip(read[k] - old.get(int(layer.edge_ids[k]), 0),
+                           -limit, limit) for k in range(degree)]
+            parity = np.zeros(z, dtype=bool)
+            sign = np.zeros(z, dtype=bool)
+            for k in range(degree):
+                parity ^= read[k] < 0
+                sign ^= v2c[k] < 0
+            checks_pass &= not parity.any()
+
+            min1 = np.full(z, limit)
+            min2 = np.full(z, limit)
+            first = np.zeros(z, dtype=np.int64)
+            for k in range(degree):
+                m = np.abs(v2c[k])
+                lower = m < min1
+                second = ~lower & (m < min2)
+                min2 = np.where(lower, min1, np.where(second, m, min2))
+                first = np.where(lower, k, first)
+                min1 = np.where(lower, m, min1)
+
+            for q in range(degree):
+                k = int(layer.write_order[q])
+                e = int(layer.edge_ids[k])
+                m = np.where(first == k, min2, min1)
+                w = int(weights[t, e])
+                o = int(offsets[t, e])
+                r = np.clip(((w * m + (1 << (frac - 1))) >> frac) - o, 0, 31)
+                new = np.where(sign ^ (v2c[k] < 0), -r, r)
+                u = np.clip(v2c[k] + new, -limit, limit)
+                app[layer.cols[k]][bits[k]] = u
+                flipped |= bool(((u < 0) != (read[k] < 0)).any())
+                old[e] = new
+        terms.append((checks_pass, flipped))
+    return terms
+
+
+@test
+def test_verdict_terms(args, rng):
+    case = new_case(args, 'test_verdict_terms: flips hold off early '
+                    'termination, CONVERGED of the last iteration')
+    cfg = case.cfg
+    code = cg.random_code(rng, 4, 12, 16)
+    weights, offsets = cg.wild_weights(rng, cfg)
+    cap = 10
+    Loader(case).load(0, code, (weights, offsets), cap)
+    profile = case.snapshot(0)[0]
+
+    # Flip frames pass every layer check in an iteration that still flips a
+    # decision, so a verdict without the flip term stops early. Relapse
+    # frames converge in an early iteration and fail again by the last.
+    flips = []
+    relapses = []
+    for _ in range(40):
+        llr, _, _ = cg.random_frames(rng, code, 32, 3.0)
+        stop = decode(profile, weights, offsets, llr, cap, True, cfg)
+        full = decode(profile, weights, offsets, llr, cap, False, cfg)
+        for index in range(llr.shape[0]):
+            iterations = int(stop.iterations[index])
+            if stop.converged[index] and iterations < cap \
+                    and not full.converged[index] and len(relapses) < 3:
+                relapses.append(llr[index])
+            if len(flips) < 3:
+                terms = verdict_trace(profile, weights, offsets, llr[index],
+                                      cap, cfg)
+                clean = [t for t, (ok, flip) in enumerate(terms)
+                         if ok and not flip]
+                assert (clean[0] + 1 if clean else cap) == iterations
+                if any(ok and flip for ok, flip in terms[:iterations]):
+                    flips.append(llr[index])
+        if len(flips) == 3 and len(relapses) == 3:
+            break
+    else:
+        raise RuntimeError('too few frames that tell the verdict terms apart')
+
+    specs = [(0, cap, True, beats_of(llr)) for llr in flips]
+    for llr in relapses:
+        specs += [(0, cap, False, beats_of(llr)), (0, cap, True, beats_of(llr))]
+    jobs = case.run_jobs(specs)
+    for job in jobs[3::2]:
+        assert not job.result['converged'] and job.result['iterations'] == cap
     case.finish()
     return case
 
