@@ -17,6 +17,8 @@ scripts against ``kvr_top``. Each script is written by
 ``dv/model/make_case.py`` from the bit-exact Python model, so every expected
 register value, output beat and status beat comes from the model and never
 from the design. Protocol checks on the top-level ports run in every case.
+Among them, ``irq_o`` must be high within four clock edges of a status beat
+whose retirement sets an enabled JOB_DONE, LENGTH_ERR or PROFILE_ERR bit.
 
 ``make test`` runs the unit tests and the top-level CI case set.
 ``make coverage`` runs the same tests on builds instrumented for coverage,
@@ -139,6 +141,10 @@ Case                        Content
 ``test_irq_sources``        Each interrupt bit alone, enable and clear timing
 ``test_smallest_code``      One column, one layer, one entry, two-beat frames
 ``test_verdict_terms``      Verdict held off by flips, relapse before the cap
+``test_queue_hold``         Eight jobs behind a long output hold, input
+                            stalled with both channel slots taken, ninth job
+                            and in-use writes refused, the frame sent for the
+                            ninth job kept for the next accepted one
 ``regs_access``             Directed register access script
 ==========================  ===================================================
 
@@ -232,8 +238,8 @@ AXI4-Lite handshakes           5.10     csr         All                         
 Profile load and VALID checks  4.1,     csr         ``test_regs_descriptor``    ``cov_valid_refused_fields``
                                5.7
 Job submission and refusals    5.4      csr         ``test_regs``,              ``cov_queue_full``,
-                                                    ``test_caps``               ``cov_submit_refused_full``,
-                                                                                ``cov_submit_refused_invalid``,
+                                                    ``test_caps``,              ``cov_submit_refused_full``,
+                                                    ``test_queue_hold``         ``cov_submit_refused_invalid``,
                                                                                 ``cov_submit_refused_cap_zero``,
                                                                                 ``cov_submit_refused_cap_high``
 In-use refusals and reload     4.1,     csr, wram   ``test_regs``,              ``cov_write_refused_descriptor``,
@@ -265,8 +271,8 @@ Results and status beat        6.2,     egress      All                         
                                6.3,                                             ``cov_copy_waits_final_pass``
                                8.4
 Output backpressure            4.2,     egress      ``test_reload_refused``,    ``cov_output_backpressure``,
-                               9.1                  all with a sink stall       ``cov_status_backpressure``,
-                                                                                ``cov_output_long_stall``
+                               9.1                  ``test_queue_hold``,        ``cov_status_backpressure``,
+                                                    all with a sink stall       ``cov_output_long_stall``
 Length errors                  9.2      ingest      ``test_length_errors``,     ``cov_length_short``,
                                                     ``test_both_errors``        ``cov_length_short_first_beat``,
                                                                                 ``cov_length_long``,

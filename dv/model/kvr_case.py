@@ -6,12 +6,12 @@
 A case is a folder holding script.txt. Every line is one command with fields
 separated by spaces and # starting a comment. Addresses, data, masks and
 responses are hex without 0x, and cycle and beat counts (wait, reset, cut,
-sinkhold, sinkstop) are decimal. Where a field admits alternatives they are
-joined by | and any of them passes (0|2). Read data joined by / is tied to
-the last write with alternatives instead: its first value must be read when
-that write returned the first response listed, and so on. Commands run in
-order. The in and out commands only queue, so the stream source and sink run
-in the background while later commands run.
+sinkhold, sinkstop, inleft) are decimal. Where a field admits alternatives
+they are joined by | and any of them passes (0|2). Read data joined by / is
+tied to the last write with alternatives instead: its first value must be
+read when that write returned the first response listed, and so on. Commands
+run in order. The in and out commands only queue, so the stream source and
+sink run in the background while later commands run.
 
     wr ADDR DATA RESP [STRB]    AXI4-Lite write with WSTRB (default f), check
                                 BRESP (0 OKAY, 2 SLVERR, alternatives allowed)
@@ -28,6 +28,10 @@ in the background while later commands run.
     wait N                      wait N clock cycles
     drain                       wait until the source queue is empty and
                                 every expected beat has arrived
+    outdrain                    wait until every expected beat has arrived,
+                                whatever the source still holds
+    inleft LOW [HIGH]           check that the source holds LOW to HIGH
+                                beats (default LOW) not yet accepted
     irq V                       check irq_o == V
     irqwatch                    start watching irq_o
     irqseen V                   check that irq_o was high in some cycle since
@@ -60,10 +64,11 @@ covers only TAG, LENGTH_ERR and PROFILE_ERR, because the rest is unspecified.
 JOBS_CONVERGED is then read with MASK 0 until the counters are cleared.
 
 sinkhold keeps a job from retiring while its profile is written
-(test_reload_refused) and keeps output from leaving before a reset
-(test_reset). sinkstop parks a result part way, so a reset lands inside an
-output frame or a retirement can be released a chosen number of cycles
-before a register write (test_races).
+(test_reload_refused), keeps output from leaving before a reset (test_reset)
+and holds a full queue while its frames back up (test_queue_hold). sinkstop
+parks a result part way, so a reset lands inside an output frame or a
+retirement can be released a chosen number of cycles before a register write
+(test_races).
 
 Every script ends with a drain followed by reads of the counters, the
 interrupt status and the queue status. Jobs are submitted in groups of at
@@ -530,6 +535,17 @@ class Case:
             if job.state == 'running':
                 self.retire(job)
         self.wait(8)
+
+    def drain_output(self):
+        """Like drain, but input beats may stay behind in the source."""
+        self.emit('outdrain')
+        for job in self.jobs:
+            if job.state == 'running':
+                self.retire(job)
+        self.wait(8)
+
+    def inleft(self, low, high=None):
+        self.emit(f'inleft {low}' if high is None else f'inleft {low} {high}')
 
     def retire(self, job):
         r = job.result

@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from kvr_model import (Config, Edge, Profile, decode, data_beats,  # noqa: E402
                        status_word, MAX_ITER, MAX_LAYERS, MAX_EDGES,
                        LLR_MIN, LLR_MAX, STREAM_BYTES, descriptor_ok,
-                       parse_profile, saturate_llr)
+                       parse_profile, saturate_llr, QUEUE_DEPTH)
 import kvr_codegen as cg  # noqa: E402
 from kvr_case import (Case, beats_of, job_word, OKAY, SLVERR, prof_addr,  # noqa: E402
                       edge_addr, weight_addr, PROF_Z, PROF_LAYERS, PROF_COLS,
@@ -2545,6 +2545,95 @@ def test_verdict_terms(args, rng):
     jobs = case.run_jobs(specs)
     for job in jobs[3::2]:
         assert not job.result['converged'] and job.result['iterations'] == cap
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Full queue behind a held output
+# =============================================================================
+
+@test
+def test_queue_hold(args, rng):
+    case = new_case(args, 'test_queue_hold: eight jobs and their frames held '
+                    'behind a stalled output')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 4, 16, z)
+    spare = cg.random_code(rng, 3, 10, lifting(args, args.zmax // 2))
+    weights = cg.trained_weights(rng, case.cfg)
+    loader = Loader(case)
+    loader.load(0, code, weights, 8)
+    loader.load(1, spare, weights, 4)
+    base = case.prof[0][PROF_BASE]
+    count = case.prof[0][PROF_COUNT]
+    busy, ingest, output = 1, 2, 8
+    full = QUEUE_DEPTH | (1 << 8)
+
+    frames = frames_for(rng, code, QUEUE_DEPTH + 1, 3.0)
+    n = len(frames[0])
+    settle = 8 * n + 2000
+
+    case.comment('output held, eight jobs fill the queue')
+    case.sinkhold(1000000)
+    jobs = [case.submit(0, 4 + 4 * (k % 2), k % 3 == 0, resp=OKAY)
+            for k in range(QUEUE_DEPTH)]
+    assert case.model_read(REG_QUEUE)[0] == full
+    case.rd(REG_QUEUE)
+    case.rd(REG_STATUS, mask=busy)
+
+    case.comment('a ninth job is refused on either profile')
+    case.submit(1, 4, False, resp=SLVERR)
+    case.submit(0, 4, True, resp=SLVERR)
+    case.rd(REG_CNT_SUB_REF)
+    case.rd(REG_IRQ_STATUS)
+    case.rd(REG_QUEUE)
+
+    # The ninth frame follows the eight at once and must wait for a job
+    case.attach(jobs, frames[:QUEUE_DEPTH])
+    for job in jobs:
+        case.queue_job(job)
+    queue_input(case, frames[QUEUE_DEPTH])
+
+    # At least two frames enter, one per channel slot. A third can take the
+    # slot that the first frame's final pass frees, because its result then
+    # waits in the output, and no further frame can enter.
+    case.comment('input stalls with both channel slots taken')
+    case.poll(REG_STATUS, output, output)
+    case.wait(settle)
+    case.inleft(6 * n, 7 * n)
+    case.rd(REG_STATUS, mask=busy | ingest | output, data=busy | output)
+    case.rd(REG_QUEUE)
+
+    case.comment('profile 0 stays in use, profile 1 can be rewritten')
+    for index in range(7):
+        value = 1 if index == PROF_VALID else case.prof[0][index]
+        case.wr(prof_addr(0, index), value, SLVERR)
+    for e in (base, base + count - 1):
+        case.wr(edge_addr(e), 0, SLVERR)
+        case.wr(weight_addr(7, e), 0, SLVERR)
+    case.rd(edge_addr(base + count - 1))
+    case.rd(weight_addr(7, base))
+    case.wr(prof_addr(1, PROF_Z), case.prof[1][PROF_Z], OKAY)
+    case.wr(prof_addr(1, PROF_VALID), 1, OKAY)
+    case.submit(1, 4, False, resp=SLVERR)
+    case.rd(REG_CNT_WR_REF)
+    case.wait(settle)
+    case.inleft(6 * n, 7 * n)
+    case.rd(REG_QUEUE)
+
+    case.comment('release the output, the ninth frame stays in the source')
+    case.sinkhold(0)
+    case.drain_output()
+    case.inleft(n)
+    case.rd(REG_QUEUE)
+    case.rd(REG_STATUS, data=0)
+    case.check_counters()
+
+    case.comment('the waiting frame goes to the next accepted job')
+    job = case.submit(0, 6, True, resp=OKAY)
+    case.attach([job], [frames[QUEUE_DEPTH]])
+    case.queue_job(job, inputs=False)
+    case.drain()
     case.finish()
     return case
 

@@ -485,6 +485,29 @@ module kvr_tb;
         while (ok && (u_source.pending() != 0 || u_sink.pending() != 0)) @(posedge clk);
       end
 
+      "outdrain": begin
+        ok = tokens.size() == 1;
+        while (ok && u_sink.pending() != 0) @(posedge clk);
+      end
+
+      "inleft": begin
+        longint unsigned low;
+        longint unsigned left;
+        ok = (tokens.size() == 2 || tokens.size() == 3) && parse_decimal(tokens[1], low);
+        count = low;
+        if (ok && tokens.size() == 3) ok = parse_decimal(tokens[2], count);
+        left = longint'(u_source.pending());
+        if (ok) begin
+          kvr_tb_pkg::check(left >= low && left <= count, $sformatf(
+                            "%s: expected %0d to %0d input beats not yet accepted, got %0d",
+                            where,
+                            low,
+                            count,
+                            left
+                            ));
+        end
+      end
+
       "irq": begin
         ok = tokens.size() == 2 && parse_hex(tokens[1], field[0]);
         if (ok) begin

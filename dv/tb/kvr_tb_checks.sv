@@ -43,6 +43,10 @@ module kvr_tb_checks (
   // and one for sampling
   localparam int unsigned IrqLatency = 4;
 
+  // Status beat flags
+  localparam int unsigned StatusLengthErr = 25;
+  localparam int unsigned StatusProfileErr = 26;
+
   // TAG, ITERATIONS, CONVERGED, LENGTH_ERR, PROFILE_ERR and BITS_CHANGED
   localparam logic [63:0] StatusFields = 64'h0000_FFFF_073F_FFFF;
 
@@ -86,6 +90,8 @@ module kvr_tb_checks (
   logic        [kvr_pkg::IrqBits-1:0] irq_enable;
   int unsigned                        enable_age;
   int unsigned                        irq_wait;
+  logic        [kvr_pkg::IrqBits-1:0] irq_cause;
+  logic        [kvr_pkg::IrqBits-1:0] retire_bits;
   bit                                 enable_write;
   bit                                 submit_write;
   int unsigned                        jobs_accepted;
@@ -103,6 +109,7 @@ module kvr_tb_checks (
         irq_enable  <= '0;
         enable_age  <= 0;
         irq_wait    <= 0;
+        irq_cause   <= '0;
         jobs_accepted <= 0;
         frames_closed <= 0;
         jobs.delete();
@@ -159,25 +166,37 @@ module kvr_tb_checks (
         ) && s_axil_rresp == kvr_pkg::RespOkay &&
             (s_axil_rdata[kvr_pkg::IrqBits-1:0] & irq_enable) != '0;
 
-        // A retirement with JOB_DONE enabled raises irq_o in time, whatever
-        // write to IRQ_STATUS meets it, because the set wins over the clear
+        // A retirement that sets an enabled bit (JOB_DONE, LENGTH_ERR or
+        // PROFILE_ERR) raises irq_o in time, whatever write to IRQ_STATUS meets
+        // it, because the set wins over the clear
         if (irq_wait != 0) begin
           if (irq_o) begin
+            kvr_tb_pkg::check_pass();
             irq_wait <= 0;
           end else if (irq_wait == 1) begin
             kvr_tb_pkg::check_fail($sformatf(
-                                   "irq_o low %0d edges after a retirement with JOB_DONE enabled",
-                                   IrqLatency));
+                                   "irq_o low %0d edges after a retirement setting enabled IRQ_STATUS bits %05b",
+                                   IrqLatency,
+                                   irq_cause
+                                   ));
             irq_wait <= 0;
           end else begin
             irq_wait <= irq_wait - 1;
           end
         end
+
+        // A retirement during an open wait keeps the earlier deadline, so
+        // back-to-back retirements cannot stretch it
         if (enable_write) begin
           irq_wait <= 0;
-        end else if (m_axis_tvalid && m_axis_tready && m_axis_tlast && irq_enable[kvr_pkg::IrqJobDone]
-                     && enable_age >= 2) begin
-          irq_wait <= IrqLatency;
+        end else if (m_axis_tvalid && m_axis_tready && m_axis_tlast
+                     && (retire_bits & irq_enable) != '0 && enable_age >= 2) begin
+          if (irq_wait == 0 || irq_o) begin
+            irq_wait  <= IrqLatency;
+            irq_cause <= retire_bits & irq_enable;
+          end else begin
+            irq_cause <= irq_cause | (retire_bits & irq_enable);
+          end
         end
 
         // Bytes of a data beat outside tkeep hold no decided bits and are 0
@@ -224,6 +243,13 @@ module kvr_tb_checks (
 
   assign enable_write = (s_axil_awvalid && is_register(s_axil_awaddr, RegIrqEnable))
       || (have_addr && is_register(write_addr, RegIrqEnable));
+
+  always_comb begin
+    retire_bits = '0;
+    retire_bits[kvr_pkg::IrqJobDone] = 1'b1;
+    retire_bits[kvr_pkg::IrqLengthErr] = m_axis_tdata[StatusLengthErr];
+    retire_bits[kvr_pkg::IrqProfileErr] = m_axis_tdata[StatusProfileErr];
+  end
 
   assign submit_write = (s_axil_awvalid && is_register(s_axil_awaddr, RegJobSubmit))
       || (have_addr && is_register(write_addr, RegJobSubmit));
