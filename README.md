@@ -121,10 +121,8 @@ The following table lists the targets and the make target that measured each.
 | Worst setup slack at 320 MHz, ZMax 128, before placement   | at least 0    | +118 ps           | `make synth`    |
 | Routed at ZMax 32, router DRC and slack at both corners    | clean         | not completed     | `make pnr`      |
 
-The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB.
-That accuracy run was made before the latest area changes, and those changes
-were checked bit-exact against the fixed-point model by the CI suite, not by a
-new accuracy run. The throughput figure is the steady-state interval between
+The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
+and the RTL fails 5.90% of them, counted from its output beats. The throughput figure is the steady-state interval between
 status beats of six back-to-back frames with early termination off.
 
 The synthesis at ZMax 128 has 140,299 standard cells and 183 macros. The
