@@ -162,16 +162,18 @@ build's widths. Every case compares every output bit with the model.
 -----------------
 
 ``make formal`` runs two SymbiYosys proofs at ZMax 16 with four columns,
-three layer slots and degree 4. The scoreboard proof connects
-``kvr_sched_issue``, ``kvr_sched_wback`` and ``kvr_sched_verdict`` to a free
-edge stream and to a model of ``kvr_cnu``. The stream follows the rules of a
-well-formed profile. A head entry stays until it is taken, no column repeats
-inside a layer, a layer ends at the largest degree, and nothing follows the
-final iteration or the end of the decode. The ``kvr_cnu`` model writes every
-step back in W3 with the column of its buffered read and sends layer checks and
-flip reports at fixed delays. A monitor numbers the layers and counts the open
-reads of every column. The stream proof shows that the prefetch queue of
-``kvr_sched_fetch`` presents such a stream for any table contents. The column
+three layer slots and degree 4. Both take this configuration from one include
+file of ``dv/formal``. The scoreboard proof connects ``kvr_sched_issue``,
+``kvr_sched_wback`` and ``kvr_sched_verdict`` to a free edge stream and to a
+model of ``kvr_cnu``. The stream follows the rules of a well-formed profile. A
+head entry stays until it is taken, no column repeats inside a layer, a layer
+ends at the largest degree, and nothing follows the final iteration or the end
+of the decode. The ``kvr_cnu`` model writes every step back in W3 with the
+column of its buffered read and sends layer checks and flip reports at fixed
+delays. A monitor numbers the layers and counts the open reads of every
+column. The stream proof shows that the prefetch queue of ``kvr_sched_fetch``
+presents such a stream for any table contents. It counts the iteration one bit
+wider than the entry field, so it also covers a cap of MaxIter. The column
 rule is a profile rule, and a profile that breaks it is flagged as a profile
 error.
 
@@ -183,15 +185,14 @@ Task                    Method               Checks
 Scoreboard ``prove``    Induction, length 2  No decode read of a column that is open
                                              for another layer and no write-back
                                              without an open read, in every state of
-                                             a decode
-Scoreboard ``bmc``      22 cycles            The same, and no write-back after the end
-                                             of the decode
+                                             a decode and after its end
 Scoreboard ``cover``    22 cycles            Slot reuse, a read released by the
                                              write-back of its column, a discard with
                                              open reads and five more points
 Stream ``prove``        Induction, length 2  Entries only between start and flush,
                                              position, layer and iteration fields,
-                                             degree and iteration limits, head held
+                                             degree and iteration limits, nothing
+                                             after the final iteration, head held
                                              until taken
 Stream ``cover``        16 cycles            A full queue, a second iteration, a layer
                                              of the largest degree
@@ -205,16 +206,40 @@ register and the write-order check are tied to the slot states. The invariants
 that stay inside one unit are also assertions of ``kvr_sched_issue`` and
 ``kvr_sched_wback``, so every simulation checks them.
 
+A write-back after the end of a decode would have no open read, because the
+monitor closes every read at the end. A second group of invariants excludes it
+by showing that the write path is empty when the verdict that ends the decode
+arrives. The harness carries the iteration of every write step
+through its write pipeline and flip delay, and counts the iterations whose last
+flip report has arrived. The invariants state the following:
+
+- Iterations never fall from the oldest flip report through the write
+  pipeline, the step register and the layer order to the stream, and rise only
+  after the last layer of an iteration. None is older than the flip count or
+  beyond the final iteration.
+- The flip queue of ``kvr_sched_verdict`` holds the layers of the write path in
+  order, with their slot, way and last-layer flag.
+- A flip done bit is set only for an iteration whose last flip report has
+  arrived, so no verdict is given before its iteration has been written back.
+- With early termination no layer writes before the verdict of the iteration
+  ahead of it.
+- After the end of the decode the step register, the write pipeline and the
+  layer order stay empty.
+
+These invariants are kept in the proof harness, not in the units, because they
+span all three units and the ``kvr_cnu`` model.
+
 The proofs leave out the frame control of ``kvr_sched``, which is the frame
 accept, the copy into the APP memory, the final pass, the wait for the layer
-checks of a discarded decode and back-to-back decodes. Only the bounded task
-checks that no write-back follows the end of a decode, because an unbounded
-proof of it needs invariants that tie the verdict queues and their timing to
-the write-back order. The ``sched``
-unit testbench checks these parts against its expected read sequence and
-flags any write step or write-back without an open layer. The ``perf``,
-``test_et_short_codes`` and ``test_eight_profiles_et`` cases check them at the
-top level.
+checks of a discarded decode and back-to-back decodes. The verdict value
+itself, which is formed from the layer checks and the flip reports, is not
+checked by the proofs, and neither is the timing of the real ``kvr_cnu``
+against the fixed delays of its model. That ``kvr_sched`` pops only a valid
+entry and never pops, starts or flushes in the same cycle links the two proofs
+and is argued, not proved. The ``sched`` unit testbench checks these parts
+against its expected read sequence and flags any write step or write-back
+without an open layer. The ``perf``, ``test_et_short_codes`` and
+``test_eight_profiles_et`` cases check them at the top level.
 
 3. Features
 ===========

@@ -5,7 +5,7 @@
 ROOT  := $(abspath ../..)
 BUILD ?= $(ROOT)/build/formal
 
-PROOFS := kvr_sched_fv:prove kvr_sched_fv:bmc kvr_sched_fv:cover \
+PROOFS := kvr_sched_fv:prove kvr_sched_fv:cover \
   kvr_sched_fetch_fv:prove kvr_sched_fetch_fv:cover
 
 .PHONY: formal clean

@@ -52,5 +52,6 @@ prep -top kvr_sched_fetch_fv_top
 ../../rtl/kvr_ram_1rw.sv
 ../../rtl/kvr_icg.sv
 ../../rtl/kvr_sched_fetch.sv
+kvr_sched_fv_cfg.svh
 kvr_sched_fetch_fv_core.sv
 kvr_sched_fetch_fv_top.v

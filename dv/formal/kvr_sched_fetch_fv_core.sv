@@ -3,6 +3,7 @@
 // -----------------------------------------------------------------------------
 
 `include "kvr_typedef.svh"
+`include "kvr_sched_fv_cfg.svh"
 
 module kvr_sched_fetch_fv_core #(
     localparam int unsigned CheckCount = 3,
@@ -37,21 +38,7 @@ module kvr_sched_fetch_fv_core #(
     output logic [CoverCount-1:0] cover_o
 );
 
-  localparam kvr_pkg::kvr_cfg_t Cfg = '{
-      ZMax: 16,
-      AppWidth: 8,
-      WeightWidth: 6,
-      LlrWidth: 6,
-      MagWidth: 5,
-      OffsetWidth: 3,
-      MaxLayers: 2,
-      MaxCols: 4,
-      MaxDegree: 4,
-      MaxEdges: 16,
-      MaxIter: 32,
-      Profiles: 8,
-      QueueDepth: 8
-  };
+  localparam kvr_pkg::kvr_cfg_t Cfg = `KVR_SCHED_FV_CFG;
 
   `KVR_TYPEDEF_ALL(Cfg)
 
@@ -164,15 +151,17 @@ module kvr_sched_fetch_fv_core #(
   // Stream as the scoreboard proof models it
   // ===========================================================================
 
+  // The iteration of the place is one bit wider than the entry field, so
+  // that an entry after the final iteration of a cap of MaxIter is caught
   typedef struct packed {
     logic [1:0] pos;
     logic       layer;
-    logic [4:0] iter;
+    logic [5:0] iter;
   } place_t;
 
   logic       open_q;
   place_t     place_q;
-  logic [4:0] final_iter;
+  logic [5:0] final_iter;
   logic       hold_q;
   logic [1:0] hold_col_q;
   logic [3:0] hold_shift_q;
@@ -184,7 +173,7 @@ module kvr_sched_fetch_fv_core #(
     next_place = place;
     next_place.pos = last ? 2'd0 : place.pos + 2'd1;
     if (iter_last) begin
-      next_place.iter  = place.iter + 5'd1;
+      next_place.iter  = place.iter + 6'd1;
       next_place.layer = 1'b0;
     end else if (last) begin
       next_place.layer = 1'b1;
@@ -211,7 +200,7 @@ module kvr_sched_fetch_fv_core #(
     end
   end
 
-  assign final_iter = 5'(cap_i - 6'd1);
+  assign final_iter = cap_i - 6'd1;
 
   always_ff @(posedge clk_i) begin
     hold_col_q       <= ent_col;
@@ -228,8 +217,8 @@ module kvr_sched_fetch_fv_core #(
     if (ent_valid) begin
       check_o[0] = open_q;
       check_o[1] = ent_pos == place_q.pos && ent_first == (place_q.pos == '0)
-          && ent_layer == place_q.layer && ent_iter == place_q.iter
-          && ent_iter <= final_iter && (place_q.pos != 2'(Degree - 1) || ent_last)
+          && ent_layer == place_q.layer && 6'(ent_iter) == place_q.iter
+          && place_q.iter <= final_iter && (place_q.pos != 2'(Degree - 1) || ent_last)
           && (!ent_iter_last || ent_last);
     end
     if (hold_q) begin
@@ -269,8 +258,8 @@ module kvr_sched_fetch_fv_core #(
         inv_o[2] &= u_fetch.queue[index].pos == expect_place[entry].pos
             && u_fetch.queue[index].first == (expect_place[entry].pos == '0)
             && u_fetch.queue[index].layer == expect_place[entry].layer
-            && u_fetch.queue[index].iter == expect_place[entry].iter
-            && u_fetch.queue[index].iter <= final_iter
+            && 6'(u_fetch.queue[index].iter) == expect_place[entry].iter
+            && expect_place[entry].iter <= final_iter
             && (expect_place[entry].pos != 2'(Degree - 1) || u_fetch.queue[index].last)
             && (!u_fetch.queue[index].iter_last || u_fetch.queue[index].last);
         expect_place[entry+1] = next_place(
@@ -284,16 +273,16 @@ module kvr_sched_fetch_fv_core #(
       inv_o[3] = u_fetch.pos_q == expect_place[u_fetch.count_q].pos
           && next_layer == expect_place[u_fetch.count_q].layer;
       if (u_fetch.rsp_valid_q) begin
-        inv_o[3] &= u_fetch.rsp_iter_q == expect_place[u_fetch.count_q].iter
-            && u_fetch.rsp_iter_q <= final_iter
+        inv_o[3] &= 6'(u_fetch.rsp_iter_q) == expect_place[u_fetch.count_q].iter
+            && expect_place[u_fetch.count_q].iter <= final_iter
             && u_fetch.req_iter_q == u_fetch.rsp_iter_q + 5'(u_fetch.rsp_end_q)
-            && (u_fetch.active_q || (u_fetch.rsp_end_q && u_fetch.rsp_iter_q == final_iter));
+            && u_fetch.active_q != (u_fetch.rsp_end_q && 6'(u_fetch.rsp_iter_q) == final_iter);
       end else begin
         inv_o[3] &= !u_fetch.active_q
-            || (u_fetch.req_iter_q == expect_place[u_fetch.count_q].iter);
+            || (6'(u_fetch.req_iter_q) == expect_place[u_fetch.count_q].iter);
       end
       if (u_fetch.active_q) begin
-        inv_o[3] &= u_fetch.req_iter_q <= final_iter;
+        inv_o[3] &= 6'(u_fetch.req_iter_q) <= final_iter;
       end
     end
   end

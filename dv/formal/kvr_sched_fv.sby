@@ -3,14 +3,18 @@
 # -----------------------------------------------------------------------------
 
 # k-induction of two clock cycles proves the read and write-back properties
-# for every state of the decode. The harness invariants tie every pending bit
-# to exactly one write in flight of its owner slot, and the layer order, the
-# read register and the write-order check to the slot states. Without them
-# abc pdr did not converge within five minutes.
+# for every state of the decode and after its end. The harness invariants tie
+# every pending bit to exactly one write in flight of its owner slot, and the
+# layer order, the read register and the write-order check to the slot states.
+# Without them abc pdr did not converge within five minutes.
 #
-# Only the bounded task checks, to 22 cycles, that no write-back follows the
-# end of the decode. An unbounded proof of it needs invariants that tie the
-# verdict queues and their timing to the write-back order.
+# No write-back follows the end of the decode because the write path is empty
+# when the verdict that ends it arrives. A second group of invariants carries
+# the iteration of every write step to its flip report, keeps the iterations
+# in order along the write path, the layer order and the stream, matches the
+# flip queue of kvr_sched_verdict to the write path, and allows a flip done bit
+# only for an iteration whose last flip report has arrived. With early
+# termination no layer writes ahead of the verdict of the iteration before it.
 #
 # The column owner and rotation registers of kvr_sched_issue sit behind clock
 # gates, which are proved as written. Multiclock mode turns the enable latch of
@@ -27,21 +31,17 @@
 
 [tasks]
 prove
-bmc
 cover
 
 [options]
 multiclock on
 prove: mode prove
 prove: depth 4
-bmc: mode bmc
-bmc: depth 44
 cover: mode cover
 cover: depth 44
 
 [engines]
 prove: smtbmc yices
-bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -49,9 +49,7 @@ read_slang --no-synthesis-define --ignore-assertions --ignore-timing -I . \
   kvr_pkg.sv kvr_ram_pkg.sv kvr_ram_1r1w.sv kvr_icg.sv \
   kvr_sched_issue.sv kvr_sched_wback.sv kvr_sched_verdict.sv \
   kvr_sched_fv_core.sv --top kvr_sched_fv_core
-prove: read_verilog -formal kvr_sched_fv_top.v
-bmc: read_verilog -formal -DKVR_FV_BOUNDED kvr_sched_fv_top.v
-cover: read_verilog -formal kvr_sched_fv_top.v
+read_verilog -formal kvr_sched_fv_top.v
 prep -top kvr_sched_fv_top
 
 [files]
@@ -63,5 +61,6 @@ prep -top kvr_sched_fv_top
 ../../rtl/kvr_sched_issue.sv
 ../../rtl/kvr_sched_wback.sv
 ../../rtl/kvr_sched_verdict.sv
+kvr_sched_fv_cfg.svh
 kvr_sched_fv_core.sv
 kvr_sched_fv_top.v

@@ -3,9 +3,10 @@
 // -----------------------------------------------------------------------------
 
 `include "kvr_typedef.svh"
+`include "kvr_sched_fv_cfg.svh"
 
 module kvr_sched_fv_core #(
-    localparam int unsigned InvCount = 13,
+    localparam int unsigned InvCount = 20,
     localparam int unsigned CoverCount = 8
 ) (
     input logic clk_i,
@@ -27,26 +28,11 @@ module kvr_sched_fv_core #(
     output logic                  env_ok_o,
     output logic                  hazard_o,
     output logic                  orphan_o,
-    output logic                  run_o,
     output logic [  InvCount-1:0] inv_o,
     output logic [CoverCount-1:0] cover_o
 );
 
-  localparam kvr_pkg::kvr_cfg_t Cfg = '{
-      ZMax: 16,
-      AppWidth: 8,
-      WeightWidth: 6,
-      LlrWidth: 6,
-      MagWidth: 5,
-      OffsetWidth: 3,
-      MaxLayers: 2,
-      MaxCols: 4,
-      MaxDegree: 4,
-      MaxEdges: 16,
-      MaxIter: 32,
-      Profiles: 8,
-      QueueDepth: 8
-  };
+  localparam kvr_pkg::kvr_cfg_t Cfg = `KVR_SCHED_FV_CFG;
 
   `KVR_TYPEDEF_ALL(Cfg)
 
@@ -94,9 +80,11 @@ module kvr_sched_fv_core #(
   // Edge stream as the prefetch queue presents it
   // ===========================================================================
 
+  // The iteration count is one bit wider than the entry field, so that an
+  // entry after the final iteration of a cap of MaxIter breaks the stream rule
   logic [1:0] pos_q;
   logic       layer_q;
-  logic [4:0] iter_q;
+  logic [5:0] iter_q;
   logic [3:0] used_q;
   logic       hold_q;
   logic [1:0] hold_col_q;
@@ -123,7 +111,7 @@ module kvr_sched_fv_core #(
         pos_q  <= ent_last_i ? '0 : pos_q + 2'd1;
         used_q <= ent_last_i ? '0 : (ent_first ? 4'd0 : used_q) | (4'd1 << ent_col_i);
         if (ent_iter_last_i) begin
-          iter_q  <= iter_q + 5'd1;
+          iter_q  <= iter_q + 6'd1;
           layer_q <= 1'b0;
         end else if (ent_last_i) begin
           layer_q <= 1'b1;
@@ -160,7 +148,7 @@ module kvr_sched_fv_core #(
       && (!ent_valid_i || ent_first || !used_q[ent_col_i])
       && (!ent_valid_i || pos_q != 2'(Degree - 1) || ent_last_i)
       && (!ent_iter_last_i || ent_last_i)
-      && (!ent_valid_i || (iter_q <= final_iter_i && dec_run))
+      && (!ent_valid_i || (iter_q <= 6'(final_iter_i) && dec_run))
       && (!started_q || (final_iter_i == final_iter_q && et_en_i == et_en_q));
 
   // ===========================================================================
@@ -205,7 +193,7 @@ module kvr_sched_fv_core #(
       .ent_first_i (ent_first),
       .ent_last_i  (ent_last_i),
       .ent_layer_i (layer_q),
-      .ent_iter_i  (iter_q),
+      .ent_iter_i  (iter_q[4:0]),
       .ent_pop_o   (),
       .wt_rdy_i    (wt_rdy_i),
       .wb_i        (wb),
@@ -239,7 +227,7 @@ module kvr_sched_fv_core #(
       .issue_first_i          (ent_first),
       .issue_last_i           (ent_last_i),
       .issue_layer_i          (layer_q),
-      .issue_iter_i           (iter_q),
+      .issue_iter_i           (iter_q[4:0]),
       .issue_iter_last_i      (ent_iter_last_i),
       .issue_perm_ok_i        (perm_ok),
       .wr_step_o              (wr_step),
@@ -405,7 +393,6 @@ module kvr_sched_fv_core #(
   end
 
   assign env_ok_o = stream_ok;
-  assign run_o    = dec_run;
 
   // ===========================================================================
   // Proof invariants
@@ -493,6 +480,93 @@ module kvr_sched_fv_core #(
     end
   end
 
+  // Write path from the oldest stage, flip report to step register. The
+  // iteration of a step is carried along with it, because a slot can take a
+  // new layer while the flip reports of the old one are still due.
+  localparam int unsigned PathStages = FlipDelay + 3 + 1;
+
+  logic [4:0] w_iter_q        [        3];
+  logic       w_iter_last_q   [        3];
+  logic [4:0] flip_iter_q     [FlipDelay];
+  logic       flip_iter_last_q[FlipDelay];
+  logic [5:0] flipped_q;
+
+  always_ff @(posedge clk_i) begin
+    w_iter_q[0]      <= u_wback.iter_q[wr_step.slot];
+    w_iter_last_q[0] <= u_wback.iter_last_q[wr_step.slot];
+    for (int stage = 1; stage < 3; stage++) begin
+      w_iter_q[stage]      <= w_iter_q[stage-1];
+      w_iter_last_q[stage] <= w_iter_last_q[stage-1];
+    end
+    flip_iter_q[0]      <= w_iter_q[2];
+    flip_iter_last_q[0] <= w_iter_last_q[2];
+    for (int stage = 1; stage < FlipDelay; stage++) begin
+      flip_iter_q[stage]      <= flip_iter_q[stage-1];
+      flip_iter_last_q[stage] <= flip_iter_last_q[stage-1];
+    end
+  end
+
+  // Count of iterations whose last flip report has arrived
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flipped_q <= '0;
+    end else if (rpt.flip_valid && rpt.flip_last && flip_iter_last_q[FlipDelay-1]) begin
+      flipped_q <= 6'(flip_iter_q[FlipDelay-1]) + 6'd1;
+    end
+  end
+
+  logic       path_valid    [PathStages];
+  logic [1:0] path_slot     [PathStages];
+  logic       path_last     [PathStages];
+  logic [5:0] path_iter     [PathStages];
+  logic       path_iter_last[PathStages];
+  logic       path_empty;
+
+  always_comb begin
+    for (int stage = 0; stage < FlipDelay; stage++) begin
+      path_valid[stage]     = flip_valid_q[FlipDelay-1-stage];
+      path_slot[stage]      = flip_slot_q[FlipDelay-1-stage];
+      path_last[stage]      = flip_last_q[FlipDelay-1-stage];
+      path_iter[stage]      = 6'(flip_iter_q[FlipDelay-1-stage]);
+      path_iter_last[stage] = flip_iter_last_q[FlipDelay-1-stage];
+    end
+    for (int stage = 0; stage < 3; stage++) begin
+      path_valid[FlipDelay+stage]     = w_valid_q[2-stage];
+      path_slot[FlipDelay+stage]      = w_slot_q[2-stage];
+      path_last[FlipDelay+stage]      = w_last_q[2-stage];
+      path_iter[FlipDelay+stage]      = 6'(w_iter_q[2-stage]);
+      path_iter_last[FlipDelay+stage] = w_iter_last_q[2-stage];
+    end
+    path_valid[PathStages-1]     = u_wback.out_valid_q;
+    path_slot[PathStages-1]      = u_wback.out_slot_q;
+    path_last[PathStages-1]      = u_wback.out_last_q;
+    path_iter[PathStages-1]      = 6'(u_wback.iter_q[u_wback.out_slot_q]);
+    path_iter_last[PathStages-1] = u_wback.iter_last_q[u_wback.out_slot_q];
+
+    path_empty = 1'b1;
+    for (int stage = 0; stage < PathStages; stage++) begin
+      path_empty &= !path_valid[stage];
+    end
+  end
+
+  // Layers in the layer order, oldest first. The open layer has the
+  // iteration of the stream and is not yet known to end one.
+  logic       order_valid    [OrderDepth];
+  logic [1:0] order_slot     [OrderDepth];
+  logic [5:0] order_iter     [OrderDepth];
+  logic       order_iter_last[OrderDepth];
+
+  always_comb begin
+    for (int entry = 0; entry < OrderDepth; entry++) begin
+      order_valid[entry]     = 3'(entry) < u_wback.order_count_q;
+      order_slot[entry]      = u_wback.order_q[2'(u_wback.head_q + 2'(entry))];
+      order_iter[entry]      = u_wback.ready_q[order_slot[entry]]
+          ? 6'(u_wback.iter_q[order_slot[entry]]) : iter_q;
+      order_iter_last[entry] = u_wback.ready_q[order_slot[entry]]
+          && u_wback.iter_last_q[order_slot[entry]];
+    end
+  end
+
   always_comb begin
     inv_o = '1;
 
@@ -501,7 +575,8 @@ module kvr_sched_fv_core #(
       inv_o[0] = !rd_edge.valid && w_valid_q == '0 && !u_wback.out_valid_q && !u_wback.active_q
           && u_wback.order_count_q == '0 && u_issue.pending_q == '0 && (&u_issue.free_q)
           && u_wback.ready_q == '0 && pos_q == '0 && used_q == '0 && chk_valid_q == '0
-          && flip_valid_q == '0;
+          && flip_valid_q == '0 && u_verdict.flip_count_q == '0 && flipped_q == '0
+          && iter_q == '0;
       for (int col = 0; col < Cols; col++) begin
         inv_o[0] &= open_q[col] == '0;
       end
@@ -651,6 +726,117 @@ module kvr_sched_fv_core #(
 
     // No read after the end of the decode
     inv_o[12] = !ended_q || !rd_edge.valid;
+
+    // Quiet write path after the end of the decode, and nothing in flight
+    // when the verdict that ends it arrives
+    if (ended_q) begin
+      inv_o[13] = !u_wback.out_valid_q && w_valid_q == '0 && !u_wback.active_q
+          && u_wback.order_count_q == '0;
+    end
+    if (dec_end) begin
+      inv_o[14] = path_empty && !u_wback.active_q;
+    end
+
+    // Steps of a layer follow each other, and the carried iteration is the
+    // one of the slot while the slot is held
+    if (dec_run) begin
+      inv_o[15] = u_wback.active_q == (u_wback.out_valid_q && !u_wback.out_last_q);
+      for (int stage = 0; stage + 1 < PathStages; stage++) begin
+        if (path_valid[stage] && !path_last[stage]) begin
+          inv_o[15] &= path_valid[stage+1] && path_slot[stage+1] == path_slot[stage]
+              && path_iter[stage+1] == path_iter[stage]
+              && path_iter_last[stage+1] == path_iter_last[stage];
+        end
+      end
+      for (int stage = FlipDelay; stage < PathStages; stage++) begin
+        if (path_valid[stage]) begin
+          inv_o[15] &= path_iter[stage] == 6'(u_wback.iter_q[path_slot[stage]])
+              && path_iter_last[stage] == u_wback.iter_last_q[path_slot[stage]];
+        end
+      end
+    end
+
+    // Flip queue holds the layers of the write path in order
+    if (dec_run) begin
+      logic [3:0] layer;
+      logic [2:0] index;
+      layer = '0;
+      for (int stage = 0; stage < PathStages; stage++) begin
+        if (path_valid[stage]) begin
+          index = 3'(u_verdict.flip_rd_q + 3'(layer));
+          inv_o[16] &= layer < u_verdict.flip_count_q
+              && u_verdict.flip_queue_q[index].slot == path_slot[stage]
+              && u_verdict.flip_queue_q[index].way == path_iter[stage][1:0]
+              && u_verdict.flip_queue_q[index].iter_last == path_iter_last[stage];
+          if (path_last[stage]) begin
+            layer = layer + 4'd1;
+          end
+        end
+      end
+      inv_o[16] &= u_verdict.flip_count_q == layer + 4'(u_wback.active_q);
+    end
+    inv_o[16] &= u_verdict.flip_wr_q == 3'(u_verdict.flip_rd_q + 3'(u_verdict.flip_count_q));
+
+    // Iterations never fall along the write path, the layer order and the
+    // stream, and rise only after the last layer of an iteration. None is
+    // older than the flip count or beyond the final iteration.
+    if (dec_run) begin
+      inv_o[17] = flipped_q <= iter_q && iter_q <= 6'(final_iter_i) + 6'd1
+          && (!layer_open || iter_q <= 6'(final_iter_i));
+      for (int stage = 0; stage < PathStages; stage++) begin
+        if (path_valid[stage]) begin
+          inv_o[17] &= flipped_q <= path_iter[stage] && path_iter[stage] <= 6'(final_iter_i)
+              && iter_q >= path_iter[stage] + 6'(path_last[stage] && path_iter_last[stage]);
+          for (int newer = stage + 1; newer < PathStages; newer++) begin
+            if (path_valid[newer]) begin
+              inv_o[17] &= path_iter[newer]
+                  >= path_iter[stage] + 6'(path_last[stage] && path_iter_last[stage]);
+            end
+          end
+          for (int entry = 0; entry < OrderDepth; entry++) begin
+            if (order_valid[entry]) begin
+              inv_o[17] &= order_iter[entry]
+                  >= path_iter[stage] + 6'(path_last[stage] && path_iter_last[stage]);
+            end
+          end
+        end
+      end
+      for (int entry = 0; entry < OrderDepth; entry++) begin
+        if (order_valid[entry]) begin
+          inv_o[17] &= flipped_q <= order_iter[entry] && order_iter[entry] <= 6'(final_iter_i)
+              && iter_q >= order_iter[entry] + 6'(order_iter_last[entry]);
+          for (int newer = entry + 1; newer < OrderDepth; newer++) begin
+            if (order_valid[newer]) begin
+              inv_o[17] &= order_iter[newer] >= order_iter[entry] + 6'(order_iter_last[entry]);
+            end
+          end
+        end
+      end
+    end
+
+    // A verdict is given only for an iteration that has flipped, and the
+    // done bit of every way belongs to the next iteration of that way
+    if (dec_run) begin
+      inv_o[18] = u_verdict.verdicts_q <= flipped_q
+          && (!verdict_valid || (u_verdict.verdicts_q != '0
+                                 && verdict_iter == 5'(u_verdict.verdicts_q - 6'd1)));
+      for (int way = 0; way < 4; way++) begin
+        if (u_verdict.flip_done_q[way]) begin
+          inv_o[18] &= 7'(flipped_q)
+              > 7'(u_verdict.verdicts_q) + 7'(2'(2'(way) - u_verdict.verdicts_q[1:0]));
+        end
+      end
+    end
+
+    // With early termination no layer writes before the verdict of the
+    // iteration ahead of it
+    if (dec_run && et_en_i) begin
+      for (int stage = 0; stage < PathStages; stage++) begin
+        if (path_valid[stage]) begin
+          inv_o[19] &= path_iter[stage] + 6'(verdict_valid) <= u_verdict.verdicts_q;
+        end
+      end
+    end
   end
 
   // ===========================================================================

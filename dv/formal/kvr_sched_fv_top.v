@@ -4,6 +4,8 @@
 
 module kvr_sched_fv_top;
 
+  localparam integer InvCount = 20;
+
   // Clock toggling at every solver step
   reg clk = 1'b0;
 
@@ -21,12 +23,11 @@ module kvr_sched_fv_top;
   (* anyseq *) wire       et_en;
   (* anyseq *) wire [4:0] final_iter;
 
-  wire        env_ok;
-  wire        hazard;
-  wire        orphan;
-  wire        run;
-  wire [ 7:0] cover_points;
-  wire [12:0] inv;
+  wire                env_ok;
+  wire                hazard;
+  wire                orphan;
+  wire [         7:0] cover_points;
+  wire [InvCount-1:0] inv;
 
   // Reset during the first cycle only
   reg  in_reset = 1'b1;
@@ -50,37 +51,18 @@ module kvr_sched_fv_top;
       .env_ok_o       (env_ok),
       .hazard_o       (hazard),
       .orphan_o       (orphan),
-      .run_o          (run),
       .inv_o          (inv),
       .cover_o        (cover_points)
   );
 
   // No decode read hits a column whose earlier read by another layer has not
-  // been written back, and no write-back comes without an open read. The
-  // bounded task also checks the write-backs after the end of the decode, and
-  // the induction adds the helper invariants.
+  // been written back, and no write-back comes without an open read, also
+  // after the end of the decode. The helper invariants make both inductive.
   always @(posedge clk) begin
     if (!in_reset) begin
       assume (env_ok);
       assert (!hazard);
-`ifdef KVR_FV_BOUNDED
       assert (!orphan);
-`else
-      assert (!orphan || !run);
-      assert (inv[0]);
-      assert (inv[1]);
-      assert (inv[2]);
-      assert (inv[3]);
-      assert (inv[4]);
-      assert (inv[5]);
-      assert (inv[6]);
-      assert (inv[7]);
-      assert (inv[8]);
-      assert (inv[9]);
-      assert (inv[10]);
-      assert (inv[11]);
-      assert (inv[12]);
-`endif
       cover (cover_points[0]);
       cover (cover_points[1]);
       cover (cover_points[2]);
@@ -91,5 +73,17 @@ module kvr_sched_fv_top;
       cover (cover_points[7]);
     end
   end
+
+  genvar index;
+
+  generate
+    for (index = 0; index < InvCount; index = index + 1) begin : g_inv
+      always @(posedge clk) begin
+        if (!in_reset) begin
+          assert (inv[index]);
+        end
+      end
+    end
+  endgenerate
 
 endmodule

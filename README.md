@@ -182,15 +182,14 @@ hang.
   three sequential cells (`DFFHQx4`, `DFFASRHQNx1`, `ICGx1`), because Verilator
   passes data through two of the library's flop models on one clock edge. The
   Icarus check uses the library models.
-- The scoreboard proof of `make formal` holds in every state of a decode
-  (k-induction of length 2 with helper invariants), and a second proof shows
-  that the prefetch queue of `kvr_sched_fetch` presents the edge stream that
-  the first one assumes. That no write-back follows the end of a decode is
-  proved to 22 cycles only. The frame control of `kvr_sched` (frame accept,
-  copy, final pass, back-to-back decodes) is outside the proofs and is checked
-  by the `sched` unit testbench and the top-level cases. That `kvr_sched` pops
-  only a valid entry and never pops, starts or flushes in the same cycle links
-  the two proofs and is argued, not proved.
+- The scoreboard proof of `make formal` holds in every state of a decode and
+  after its end (k-induction of length 2 with helper invariants), and a second
+  proof shows that the prefetch queue of `kvr_sched_fetch` presents the edge
+  stream that the first one assumes. The frame control of `kvr_sched` (frame
+  accept, copy, final pass, back-to-back decodes) is outside the proofs and is
+  checked by the `sched` unit testbench and the top-level cases. That
+  `kvr_sched` pops only a valid entry and never pops, starts or flushes in the
+  same cycle links the two proofs and is argued, not proved.
 - Mutant 24 of `dv/mutants/mutants.tsv` survives and is waived without a
   proof. Its extra loop pass writes past the end of two arrays, which is
   equivalent by inspection. The eqy setup for `kvr_cnu` splits into tens of
