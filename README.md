@@ -203,6 +203,13 @@ hang.
 - The record memories at ZMax 128 use 12 and 3 of the 32 rows of their 109
   `fakeregfile_32x46` macros. No macro of the platform with a read and a
   write port is smaller per bit of width (architecture section 7).
+- Three top-level checks rest on more than the Interface Specification
+  states. The interrupt timing check watches only `irq_o`, so it is sharp only
+  where the raised bit is the only one enabled, as in `test_irq_sources` and
+  `test_both_errors`. `test_irq_sources` assumes that a register write takes
+  effect by its write response. `test_queue_hold` takes its bound of at most
+  three frames accepted behind a held output from the Kinvara-LDPC
+  Architecture, section 6.3, because the interface fixes only the lower bound.
 - No top-level case reaches a counter wrap at 2^32, because the counters
   are read-only and about 10^10 bus cycles would be needed. No case measures
   the one-cycle bound on a host access to the edge table during decoding,
