@@ -145,8 +145,19 @@ Case                        Content
                             stalled with both channel slots taken, ninth job
                             and in-use writes refused, the frame sent for the
                             ninth job kept for the next accepted one
+``test_access_timing``      Decode time with and without edge table
+                            accesses, weights read and written during
+                            decoding in words shared with in-use entries
 ``regs_access``             Directed register access script
 ==========================  ===================================================
+
+``test_access_timing`` also checks decode time. It decodes one frame twice in
+each round, once alone and once with host accesses to the edge table, and a
+decode with N such accesses may take at most N cycles longer (the Kinvara-LDPC
+Interface Specification, section 11). Each span runs from the cycle in which
+the job's frame is queued to the acceptance of its status beat. The source
+gaps and sink stalls are switched off while the spans are measured, so the
+span of a frame decoded alone depends on the design only.
 
 ``make params``, which the CI runs, builds the top-level testbench at ZMax 32,
 64 and 256, AppWidth 7 and 9 and WeightWidth 4 and 8, each with the other
@@ -321,7 +332,8 @@ Reset in operation             10       all         ``test_reset``,             
 Concurrent requests            11       csr         ``test_same_cycle``,        ``cov_read_write_together``,
                                                     ``test_races``,             ``cov_reload_while_decoding``
                                                     ``test_shared_ranges``,
-                                                    ``test_edge_access``
+                                                    ``test_edge_access``,
+                                                    ``test_access_timing``
 Lifting sizes and profiles     1, 3     rot, cnu    ``test_z16_shifts``,        ``cov_job_z_min``,
                                                     ``test_eight_profiles``,    ``cov_job_z_max``,
                                                     ``test_profile_switch``     ``cov_job_largest_code``,

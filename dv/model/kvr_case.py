@@ -54,6 +54,14 @@ sink run in the background while later commands run.
                                 at once
     sinkstop N                  let the sink accept N more beats (N > 0),
                                 then hold tready low until sinkhold or reset
+    traffic [GAP STALL]         set the source gap and sink stall percentages
+                                (below 100), or restore those of the run
+    stamp NAME                  note the current cycle and the number of
+                                status beats received so far
+    within NAME REF SLACK       check that the span of stamp NAME, which ends
+                                with the first status beat after the stamp,
+                                is at most SLACK cycles longer than that of
+                                stamp REF, and print both spans
 
 Beats queued and accesses started right after reset or cut are presented
 from the release, so AW and W, or AR alone, must be accepted at edge 2.
@@ -62,6 +70,10 @@ MASK on out is optional and defaults to all ones. The data beats of a job
 whose profile is malformed carry MASK 0, and its status beat a MASK that
 covers only TAG, LENGTH_ERR and PROFILE_ERR, because the rest is unspecified.
 JOBS_CONVERGED is then read with MASK 0 until the counters are cleared.
+
+The spans of stamp and within are measured under traffic 0 0, because source
+gaps and sink stalls would otherwise lengthen them by random amounts
+(test_access_timing).
 
 sinkhold keeps a job from retiring while its profile is written
 (test_reload_refused), keeps output from leaving before a reset (test_reset)

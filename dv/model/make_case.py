@@ -2639,6 +2639,125 @@ def test_queue_hold(args, rng):
 
 
 # =============================================================================
+# Decode time under host access
+# =============================================================================
+
+TIMING_CAP = 10
+TIMING_ROUNDS = (1, 2, 4, 8, 16, 48)
+WEIGHT_CAP = 16
+WEIGHT_REACH = 7
+
+
+def edge_accesses(case, rng, in_use, spare, count):
+    """Random edge table accesses, returns how many reach the table."""
+    made = 0
+    while made < count:
+        kind = int(rng.integers(5))
+        e = int(rng.choice(in_use))
+        f = int(rng.choice(spare))
+        word = int(rng.integers(1 << 32))
+        if kind == 0:
+            case.rd(edge_addr(e))
+            made += 1
+        elif kind == 1:
+            case.wr(edge_addr(f), word, OKAY)
+            case.rd(edge_addr(f))
+            made += 2
+        elif kind == 2:
+            case.wr(edge_addr(e), word, SLVERR)
+            made += 1
+        elif kind == 3:
+            case.wrrd(edge_addr(f), word, edge_addr(e))
+            made += 2
+        else:
+            written = sorted(case.edges)
+            case.wrrd(edge_addr(e), word, edge_addr(int(rng.choice(written))))
+            made += 2
+    return made
+
+
+@test
+def test_access_timing(args, rng):
+    case = new_case(args, 'test_access_timing: decode time under edge table '
+                    'accesses, weight words shared with in-use entries')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 8, 32, z)
+    neighbour = cg.random_code(rng, 3, 10, lifting(args, args.zmax // 2))
+    weights = cg.trained_weights(rng, case.cfg)
+    decoding, output = 4, 8
+
+    # Profile 0 starts and ends off any multiple of four entries, so the
+    # weight words at its ends hold free entries as well. Profile 1 follows
+    # it directly.
+    count = cg.make_profile(code, 0).edge_count
+    base = next(b for b in range(9, 25, 2) if (b + count) % 8 not in (0, 4))
+    loader = Loader(case)
+    loader.next_base = base
+    loader.load(0, code, weights, WEIGHT_CAP)
+    upper = loader.load(1, neighbour, weights, WEIGHT_CAP)
+    end = upper.edge_base + upper.edge_count
+    in_use = list(range(base, base + count))
+    spare = [e for e in range(MAX_EDGES) if not base <= e < end]
+    lower = list(range(base - WEIGHT_REACH, base))
+    higher = list(range(base + count, base + count + WEIGHT_REACH))
+    frame = frames_for(rng, code, 1, 3.0)[0]
+
+    case.comment('weights of the free entries below profile 0')
+    for t in range(WEIGHT_CAP):
+        for e in lower:
+            case.wr(weight_addr(t, e), int(rng.integers(1 << 11)), OKAY)
+
+    # The spans run from the stamp to the status beat, so the source and the
+    # sink must not add cycles of their own.
+    case.comment('decode spans with and without edge table accesses')
+    case.emit('traffic 0 0')
+    for index, accesses in enumerate(TIMING_ROUNDS):
+        made = 0
+        order = (False, True) if index % 2 == 0 else (True, False)
+        for busy in order:
+            name = f'{"busy" if busy else "quiet"}{index}'
+            job = case.submit(0, TIMING_CAP, False, resp=OKAY)
+            case.attach([job], [frame])
+            case.queue_job(job)
+            case.emit(f'stamp {name}')
+            case.poll(REG_STATUS, decoding, decoding)
+            if busy:
+                made = edge_accesses(case, rng, in_use, spare, accesses)
+            case.rd(REG_STATUS, mask=output)
+            case.drain()
+        case.emit(f'within busy{index} quiet{index} {made}')
+    case.emit('traffic')
+
+    # The first frame is still decoding when the reads and writes end
+    case.comment('weights around profile 0 rewritten while it decodes')
+    jobs = [case.submit(0, WEIGHT_CAP, False, resp=OKAY) for _ in range(2)]
+    case.attach(jobs, frames_for(rng, code, 2, 3.0))
+    for job in jobs:
+        case.queue_job(job)
+    case.poll(REG_STATUS, decoding, decoding)
+    case.mark('weights')
+    for t in range(WEIGHT_CAP):
+        for e in (lower[t % WEIGHT_REACH], higher[t % WEIGHT_REACH]):
+            case.wr(weight_addr(t, e), int(rng.integers(1 << 11)), OKAY)
+        case.wr(weight_addr(t, int(rng.choice(in_use))), 0x0700, SLVERR)
+        for e in (base, base + count - 1):
+            case.rd(weight_addr(t, e))
+        case.rd(weight_addr(t, int(rng.choice(lower + higher))))
+    case.mark('weights_done')
+    case.rd(REG_STATUS, mask=output)
+    case.drain()
+
+    case.comment('rewritten weights read back, profile 1 decodes on them')
+    for t in range(WEIGHT_CAP):
+        for e in lower + higher + [base, base + count - 1]:
+            case.rd(weight_addr(t, e))
+    case.run_jobs(jobs_on(1, WEIGHT_CAP, False,
+                          frames_for(rng, neighbour, 2, 3.0)))
+    case.finish()
+    return case
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 

@@ -32,6 +32,7 @@ module kvr_axis_sink #(
   bit          stopping = 1'b0;
   int unsigned stop_left = 0;
   longint unsigned frames_received = 0;
+  longint unsigned status_cycles[$];
   int unsigned beat_in_frame = 0;
   int dump_file = 0;
 
@@ -77,6 +78,18 @@ module kvr_axis_sink #(
 
   function automatic bit held();
     return hold_cycles != 0 || (stopping && stop_left == 0);
+  endfunction
+
+  function automatic void set_stall(int unsigned percent);
+    stall_percent = percent;
+  endfunction
+
+  // Acceptance cycle of the status beat with this index, if it has arrived
+  function automatic bit status_cycle(longint unsigned index, output longint unsigned cycle);
+    cycle = 0;
+    if (index >= 64'(status_cycles.size())) return 1'b0;
+    cycle = status_cycles[index];
+    return 1'b1;
   endfunction
 
   // ===========================================================================
@@ -151,6 +164,7 @@ module kvr_axis_sink #(
 
           if (tlast_i) begin
             $display("status %04h %0d", tdata_i[TagWidth-1:0], kvr_tb_pkg::cycle);
+            status_cycles.push_back(kvr_tb_pkg::cycle);
             frames_received++;
             beat_in_frame = 0;
           end else begin

@@ -47,6 +47,10 @@ module kvr_axis_source #(
     return queue.size();
   endfunction
 
+  function automatic void set_gap(int unsigned percent);
+    gap_percent = percent;
+  endfunction
+
   // ===========================================================================
   // Drive
   // ===========================================================================

@@ -307,6 +307,30 @@ module kvr_tb;
   endfunction
 
   // ===========================================================================
+  // Traffic settings and decode spans
+  // ===========================================================================
+
+  int unsigned run_gap = 0;
+  int unsigned run_stall = 0;
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned beats;
+  } stamp_t;
+
+  stamp_t stamps[string];
+
+  // Cycles from a stamp to the next status beat, which must have arrived
+  function automatic bit span_of(string name, output longint unsigned span);
+    longint unsigned status;
+    span = 0;
+    if (!stamps.exists(name)) return 1'b0;
+    if (!u_sink.status_cycle(stamps[name].beats, status)) return 1'b0;
+    span = status - stamps[name].cycle;
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
   // Reset and interrupt watch
   // ===========================================================================
 
@@ -350,6 +374,10 @@ module kvr_tb;
     bit                     known;
     bit                     tied;
     int                     index;
+    longint unsigned        span;
+    longint unsigned        reference;
+    longint unsigned        gap;
+    longint unsigned        stall;
 
     // Every command but wait counts as stalled while it takes no step
     command_busy = command != "wait";
@@ -550,6 +578,47 @@ module kvr_tb;
         if (ok) u_sink.stop_after(int'(count));
       end
 
+      "traffic": begin
+        ok = tokens.size() == 1 || (tokens.size() == 3 && parse_decimal(tokens[1], gap)
+                                    && parse_decimal(tokens[2], stall) && gap < 100 && stall < 100);
+        if (ok && tokens.size() == 1) begin
+          gap   = 64'(run_gap);
+          stall = 64'(run_stall);
+        end
+        if (ok) begin
+          u_source.set_gap(int'(gap));
+          u_sink.set_stall(int'(stall));
+        end
+      end
+
+      "stamp": begin
+        ok = tokens.size() == 2;
+        if (ok) stamps[tokens[1]] = '{cycle: kvr_tb_pkg::cycle, beats: u_sink.frames_received};
+      end
+
+      "within": begin
+        ok = tokens.size() == 4 && stamps.exists(tokens[1]) && stamps.exists(tokens[2])
+            && parse_decimal(tokens[3], count);
+        if (ok) begin
+          known = span_of(tokens[1], span) && span_of(tokens[2], reference);
+          if (known) begin
+            $display("span %s %0d %s %0d slack %0d", tokens[1], span, tokens[2], reference, count);
+            kvr_tb_pkg::check(span <= reference + count, $sformatf(
+                              "%s: span %s %0d cycles against %s %0d cycles, at most %0d more allowed",
+                              where,
+                              tokens[1],
+                              span,
+                              tokens[2],
+                              reference,
+                              count
+                              ));
+          end else begin
+            kvr_tb_pkg::check_fail(
+                $sformatf("%s: no status beat after stamp %s or %s", where, tokens[1], tokens[2]));
+          end
+        end
+      end
+
       default: ok = 1'b0;
     endcase
 
@@ -580,6 +649,9 @@ module kvr_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("src_gap=%d", src_gap));
     void'($value$plusargs("sink_stall=%d", sink_stall));
+    run_gap   = src_gap;
+    run_stall = sink_stall;
+
     case_dir = "";
     void'($value$plusargs("case=%s", case_dir));
     kvr_tb_pkg::case_name = case_dir;

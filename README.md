@@ -211,7 +211,8 @@ hang.
   three frames accepted behind a held output from the Kinvara-LDPC
   Architecture, section 6.3, because the interface fixes only the lower bound.
 - No top-level case reaches a counter wrap at 2^32, because the counters
-  are read-only and about 10^10 bus cycles would be needed. No case measures
-  the one-cycle bound on a host access to the edge table during decoding,
-  because the testbench compares no cycle counts. `test_edge_access` checks
-  the values such accesses return and the decoding that follows them.
+  are read-only and about 10^10 bus cycles would be needed.
+- `test_access_timing` checks the one-cycle bound on host accesses to the
+  edge table during decoding as a total over each decode, not per access,
+  and only with the stream traffic switched off. No cycle bound is checked
+  for host weight accesses, for which the specification gives none.
