@@ -10,14 +10,18 @@ PNR      ?= $(ROOT)/build/pnr
 PYTHON   ?= python3
 JOBS     ?= 2
 
-# The layout build is ZMax 32 with the default widths
+# The layout build is ZMax 32 with the default widths. NETLIST=routed takes
+# the netlist after routing, whose tap, filler and decap cells are empty.
 CONFIG   := z32_a8_w6
 NETLIST  ?= $(PNR)/results/asap7/kvr_top_z32/base/1_2_yosys.v
+ifeq ($(NETLIST),routed)
+override NETLIST := $(PNR)/results/asap7/kvr_top_z32/base/6_final.v
+endif
 
 # Library cell models, with the sequential ones replaced for Verilator
 CELLS    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 COMB     := $(addprefix $(CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
-              OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+              OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v) $(CELLS)/empty.v
 SEQ      := $(CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 MACROS   := $(wildcard $(ROOT)/dv/macros/*.sv)
 MODELS   := $(COMB) $(SEQ) $(MACROS)
