@@ -148,6 +148,14 @@ Case                        Content
 ``test_access_timing``      Decode time with and without edge table
                             accesses, weights read and written during
                             decoding in words shared with in-use entries
+``test_ignored_writes``     Writes to counters, read-only registers, CTRL
+                            and unmapped neighbours of mapped addresses
+``test_error_races``        Retirements with both error flags against
+                            counter reads, counter clear and interrupt clear
+``test_drop_full``          Tail of an overlong frame dropped with both
+                            channel slots taken, the next frame held
+``test_submit_order``       Entries and weights of a valid profile rewritten
+                            between two jobs on one frame
 ``regs_access``             Directed register access script
 ==========================  ===================================================
 

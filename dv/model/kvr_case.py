@@ -37,11 +37,11 @@ sink run in the background while later commands run.
     irqseen V                   check that irq_o was high in some cycle since
                                 irqwatch (1) or in none (0)
     reset N                     assert rst_ni at a falling clock edge, check
-                                that every ready, valid and irq_o is 0 one
-                                time unit later, hold it for N rising edges
-                                and release it after the last, flush the
-                                source and sink queues, end any sinkhold or
-                                sinkstop
+                                that every ready, valid, m_axis_tlast and
+                                irq_o is 0 one time unit later, hold it for N
+                                rising edges and release it after the last,
+                                flush the source and sink queues, end any
+                                sinkhold or sinkstop
     cut PHASE ADDR DATA N       leave a transaction half done, then reset as
                                 reset N: aw or w sends only the address or
                                 the data of a write, b and r wait for BVALID

@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from kvr_model import (Config, Edge, Profile, decode, data_beats,  # noqa: E402
                        status_word, MAX_ITER, MAX_LAYERS, MAX_EDGES,
                        LLR_MIN, LLR_MAX, STREAM_BYTES, descriptor_ok,
-                       parse_profile, saturate_llr, QUEUE_DEPTH)
+                       parse_profile, saturate_llr, ingest, QUEUE_DEPTH)
 import kvr_codegen as cg  # noqa: E402
 from kvr_case import (Case, beats_of, job_word, OKAY, SLVERR, prof_addr,  # noqa: E402
                       edge_addr, weight_addr, PROF_Z, PROF_LAYERS, PROF_COLS,
@@ -24,8 +24,9 @@ from kvr_case import (Case, beats_of, job_word, OKAY, SLVERR, prof_addr,  # noqa
                       REG_QUEUE, REG_IRQ_STATUS, REG_IRQ_ENABLE,
                       COUNTER_REGS, REG_CNT_DONE, REG_CNT_CONV,
                       REG_CNT_WR_REF, REG_CNT_SUB_REF, REG_CNT_LEN,
-                      REG_CNT_PROF, IRQ_DONE, IRQ_SUB_REF, IRQ_WR_REF,
-                      IRQ_LEN, IRQ_PROF)
+                      REG_CNT_PROF, REG_PROF_BASE, REG_PROF_STRIDE,
+                      REG_EDGE_BASE, REG_WEIGHT_BASE, PROF_FIELD_MASK,
+                      IRQ_DONE, IRQ_SUB_REF, IRQ_WR_REF, IRQ_LEN, IRQ_PROF)
 
 TESTS = {}
 
@@ -2753,6 +2754,494 @@ def test_access_timing(args, rng):
             case.rd(weight_addr(t, e))
     case.run_jobs(jobs_on(1, WEIGHT_CAP, False,
                           frames_for(rng, neighbour, 2, 3.0)))
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Writes that change nothing
+# =============================================================================
+
+ALIAS_BITS = range(6, 16)
+ALIAS_PICKS = 3
+
+
+def unmapped(address):
+    """Unmapped word addresses of the register map."""
+    if address < REG_CNT_PROF + 4:
+        return False
+    if address < REG_PROF_BASE:
+        return True
+    if address < REG_PROF_BASE + 8 * REG_PROF_STRIDE:
+        return address % REG_PROF_STRIDE == 4 * (PROF_VALID + 1)
+    if address < REG_EDGE_BASE:
+        return True
+    if address < REG_EDGE_BASE + 4 * MAX_EDGES:
+        return False
+    return address < REG_WEIGHT_BASE
+
+
+@test
+def test_ignored_writes(args, rng):
+    case = new_case(args, 'test_ignored_writes: counters, read-only registers '
+                    'and unmapped addresses under writes')
+    cfg = case.cfg
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 3, 10, z)
+    weights = cg.trained_weights(rng, cfg)
+    loader = Loader(case)
+    loader.load(0, code, weights, 4)
+    broken = cg.make_profile(code, loader.next_base)
+    broken.edges[1].col = code.cols + 2
+    loader.load_profile(1, broken, weights, 4)
+    base = case.prof[0][PROF_BASE]
+    count = case.prof[0][PROF_COUNT]
+
+    case.comment('profiles 2 to 7 valid on the range of profile 0')
+    for p in range(2, 8):
+        fields = [z, code.rows, code.cols, int(rng.integers(1, code.cols + 1)),
+                  base, count]
+        for index, value in enumerate(fields):
+            case.wr(prof_addr(p, index), value, OKAY)
+        case.wr(prof_addr(p, PROF_VALID), 1, OKAY)
+
+    case.comment('counters off zero')
+    case.submit(0, 0, False, resp=SLVERR)
+    short = [list(beat) for beat in frames_for(rng, code, 1, 3.5)[0]]
+    short = short[:len(short) // 2]
+    short[-1][0] = True
+    jobs = case.run_jobs(jobs_on(0, 4, True, frames_for(rng, code, 2, 4.0))
+                         + jobs_on(0, 4, False, [short]))
+    assert jobs[-1].result['length_error']
+    assert case.count['conv'] > 0
+
+    # Unmapped neighbours of mapped registers, each one address bit away
+    targets = [REG_CTRL, REG_JOB_SUBMIT, REG_IRQ_STATUS, REG_IRQ_ENABLE,
+               REG_CNT_DONE, REG_CNT_PROF]
+    targets += [prof_addr(int(rng.integers(8)), int(rng.integers(7)))
+                for _ in range(8)]
+    targets += [prof_addr(0, PROF_VALID), edge_addr(base),
+                edge_addr(base + count - 1)]
+    targets += [edge_addr(int(rng.integers(MAX_EDGES))) for _ in range(5)]
+    writes = []
+    for target in targets:
+        bits = [b for b in ALIAS_BITS if unmapped(target | (1 << b))]
+        for b in rng.permutation(bits)[:ALIAS_PICKS]:
+            writes.append((target, target | (1 << int(b))))
+    for p in range(8):
+        writes.append((None, prof_addr(p, PROF_VALID + 1)))
+
+    def alias_data(target):
+        """A word that would show in the target if the write reached it."""
+        if target == REG_CTRL:
+            return 1
+        if target == REG_JOB_SUBMIT:
+            return job_word(0xD00, 0, 4, False)
+        if target == REG_IRQ_STATUS:
+            return 0x1F
+        if target == REG_IRQ_ENABLE:
+            return ~case.irq_enable & 0x1F
+        if target is None or REG_CNT_DONE <= target <= REG_CNT_PROF:
+            return 0
+        if target >= REG_EDGE_BASE:
+            return int(rng.integers(1 << 32))
+        index = (target - REG_PROF_BASE) % REG_PROF_STRIDE // 4
+        if index == PROF_VALID:
+            return 0
+        return int(rng.integers(1, PROF_FIELD_MASK[index] + 1))
+
+    # Entries and weights that a stray write could reach are loaded first,
+    # so every one of them can be read back
+    edges = sorted({(address >> 2) % MAX_EDGES for _, address in writes}
+                   | {(t - REG_EDGE_BASE) >> 2 for t in targets
+                      if t >= REG_EDGE_BASE})
+    words = sorted({divmod((address >> 2) % (MAX_EDGES * MAX_ITER), MAX_EDGES)
+                    for _, address in writes})
+    case.comment('entries and weights in reach of a stray write')
+    for e in edges:
+        if e not in case.edges:
+            case.wr(edge_addr(e), int(rng.integers(1 << 32)), OKAY)
+    for t, e in words:
+        if not case.weight_known[t, e]:
+            case.wr(weight_addr(t, e), int(rng.integers(1 << 11)), OKAY)
+
+    def read_back():
+        case.check_counters()
+        case.rd(REG_CTRL)
+        case.rd(REG_IRQ_ENABLE)
+        case.rd(REG_JOB_SUBMIT)
+        for p in range(8):
+            for index in range(7):
+                case.rd(prof_addr(p, index))
+
+    def counter_writes():
+        for addr in (REG_ID, REG_CAP, REG_STATUS, REG_QUEUE, *COUNTER_REGS):
+            for value in (0, 0xFFFFFFFF, int(rng.integers(1 << 32))):
+                case.wr(addr, value, OKAY)
+        for value in (0, 0xFFFFFFFE, 2, int(rng.integers(1 << 31)) << 1):
+            case.wr(REG_CTRL, value, OKAY)
+        case.wr(REG_IRQ_STATUS, 0, OKAY)
+
+    case.comment('two jobs on profile 0 wait for frames, refused writes')
+    held = [case.submit(0, 4, index == 0, resp=OKAY) for index in range(2)]
+    case.wr(prof_addr(0, PROF_Z), z, SLVERR)
+    case.wr(edge_addr(base), case.edges[base], SLVERR)
+    case.enable_irq((1 << IRQ_SUB_REF) | (1 << IRQ_LEN))
+    assert all(case.count[name] for name in case.count if name != 'prof')
+    read_back()
+
+    case.comment('writes to counters, read-only registers and CTRL without '
+                 'CNT_CLEAR')
+    counter_writes()
+    read_back()
+
+    case.comment('writes to unmapped addresses next to mapped ones')
+    for target, address in writes:
+        case.wr(address, alias_data(target), SLVERR)
+        case.wr(address, 0xFFFFFFFF, SLVERR)
+        case.rd(address, resp=SLVERR)
+    read_back()
+    for e in edges:
+        case.rd(edge_addr(e))
+    for t, e in words:
+        case.rd(weight_addr(t, e))
+
+    case.comment('the held jobs decode')
+    case.attach(held, frames_for(rng, code, 2, 3.5))
+    for job in held:
+        case.queue_job(job)
+    case.drain()
+
+    case.comment('PROFILE_ERRORS off zero, then the same writes')
+    job = case.run_jobs(jobs_on(1, 4, False, frames_for(rng, code, 1, 3.5)))[0]
+    assert job.result['profile_error']
+    counter_writes()
+    read_back()
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Error bits and counters against a clear
+# =============================================================================
+
+ERROR_RACE_DELAYS = 14
+
+
+def expect_masked(case, job, count=None, status=True):
+    """Expected beats of a job on a malformed profile, data not compared."""
+    r = job.result
+    assert r['profile_error']
+    for last, keep, _ in data_beats(r['bits'])[:count]:
+        case.emit(f'out {last} {keep:02x} {0:016x} {0:016x}')
+    if status:
+        word = status_word(job.tag, r['iterations'], r['converged'],
+                           r['length_error'], True, r['changed'])
+        mask = 0x0600FFFF
+        case.emit(f'out 1 ff {word & mask:016x} {mask:016x}')
+
+
+@test
+def test_error_races(args, rng):
+    case = new_case(args, 'test_error_races: retirements with LENGTH_ERR and '
+                    'PROFILE_ERR against counter reads, counter clear and '
+                    'interrupt clear')
+    code = cg.random_code(rng, 2, 6, 16)
+    weights = cg.trained_weights(rng, case.cfg)
+    cap = 2
+
+    def reload():
+        loader = Loader(case)
+        profile = cg.make_profile(code, 0)
+        profile.edges[1].col = code.cols + 1
+        loader.load_profile(0, profile, weights, cap)
+
+    def short_frames(count):
+        frames = []
+        for beats in frames_for(rng, code, count, 3.0):
+            beats = [list(beat) for beat in beats]
+            beats = beats[:int(rng.integers(1, len(beats)))]
+            beats[-1][0] = True
+            frames.append(beats)
+        return frames
+
+    def park(count):
+        """Run count jobs with both error flags, hold the last status beat."""
+        jobs = [case.submit(0, cap, False, resp=OKAY) for _ in range(count)]
+        case.attach(jobs, short_frames(count))
+        held = jobs[-1]
+        beats = sum(output_beats(job) for job in jobs)
+        case.sinkstop(beats - 1)
+        for job in jobs[:-1]:
+            case.queue_job(job)
+        queue_input(case, held.beats)
+        expect_masked(case, held, status=False)
+        case.drain()
+        assert all(job.result['length_error'] for job in jobs)
+        return held
+
+    reload()
+
+    # Two retirements precede the one that meets the clear, so a clear that
+    # loses to the increment in its cycle reads 3 where only 0 or 1 may show
+    for delay in range(ERROR_RACE_DELAYS):
+        case.comment(f'counter clear, retirement released after {delay}')
+        held = park(3)
+        expect_masked(case, held, 0)
+        case.sinkhold(delay)
+        case.mark(f'clear_{delay}')
+        case.emit(f'wr {REG_CTRL:05x} 00000001 0')
+        case.mark(f'clear_{delay}_done')
+        case.emit('drain')
+        case.wait(8)
+        for addr in (REG_CNT_DONE, REG_CNT_LEN, REG_CNT_PROF):
+            case.rd(addr, data=[0, 1])
+        for addr in (REG_CNT_WR_REF, REG_CNT_SUB_REF):
+            case.rd(addr, data=0)
+        held.state = 'running'
+        case.retire(held)
+        case.wr(REG_CTRL, 1, OKAY)
+        case.clear_irq()
+
+    # A read that meets the increment returns the count before or after it
+    names = [(REG_CNT_DONE, 'done'), (REG_CNT_LEN, 'len'),
+             (REG_CNT_PROF, 'prof')]
+    for delay in range(ERROR_RACE_DELAYS):
+        case.comment(f'counter reads, retirement released after {delay}')
+        held = park(3)
+        expect_masked(case, held, 0)
+        case.sinkhold(delay)
+        case.mark(f'read_{delay}')
+        for addr, name in names[delay % 3:] + names[:delay % 3]:
+            case.rd(addr, data=[case.count[name], case.count[name] + 1])
+        case.mark(f'read_{delay}_done')
+        case.emit('drain')
+        case.wait(8)
+        held.state = 'running'
+        case.retire(held)
+        for addr, _ in names:
+            case.rd(addr)
+        case.wr(REG_CTRL, 1, OKAY)
+        case.clear_irq()
+
+    # The set wins over a write of 1 in the same cycle, so irq_o must rise
+    # with only the raced bit enabled
+    for bit in (IRQ_LEN, IRQ_PROF):
+        case.enable_irq(1 << bit)
+        for delay in range(ERROR_RACE_DELAYS):
+            case.comment(f'interrupt bit {bit} clear, retirement released '
+                         f'after {delay}')
+            held = park(3)
+            case.clear_irq()
+            case.wait(4)
+            case.irq(0)
+            case.emit('irqwatch')
+            expect_masked(case, held, 0)
+            case.sinkhold(delay)
+            case.mark(f'irq{bit}_{delay}')
+            case.emit(f'wr {REG_IRQ_STATUS:05x} {1 << bit:08x} 0')
+            case.mark(f'irq{bit}_{delay}_done')
+            case.emit('drain')
+            case.wait(8)
+            held.state = 'running'
+            case.retire(held)
+            case.emit('irqseen 1')
+            case.rd(REG_IRQ_STATUS,
+                    data=[case.irq_status, case.irq_status & ~(1 << bit)])
+            case.rd(REG_CNT_LEN)
+            case.rd(REG_CNT_PROF)
+            case.clear_irq()
+            case.wr(REG_CTRL, 1, OKAY)
+    case.enable_irq(0)
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Dropped tail with both channel slots taken
+# =============================================================================
+
+DROP_TAIL = 48
+
+
+@test
+def test_drop_full(args, rng):
+    case = new_case(args, 'test_drop_full: tail of an overlong frame dropped '
+                    'while both channel slots are taken')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 12, 24, z, circulants=160)
+    Loader(case).load(0, code, cg.trained_weights(rng, case.cfg), MAX_ITER)
+    count = case.prof[0][PROF_COUNT]
+    n = code.cols * z // 8
+    busy, decode, output = 1, 4, 8
+
+    # The first frame decodes for at least MAX_ITER * count cycles, because
+    # every iteration reads each entry once. The second frame and its tail
+    # arrive well within that at a source gap of 50 %, so a drop that waited
+    # for a free slot would end only once the first result is out.
+    assert MAX_ITER * count >= 3 * (n + DROP_TAIL) + 1000
+
+    def overlong(beats):
+        out = [list(beat) for beat in beats]
+        out[-1][0] = False
+        out += [[k == DROP_TAIL - 1, int(rng.integers(1 << 63))]
+                for k in range(DROP_TAIL)]
+        return out
+
+    for waiting in (True, False):
+        case.comment('second frame overlong, '
+                     + ('a third job waits' if waiting else 'no job waits'))
+        case.sinkhold(1000000)
+        total = 3 if waiting else 2
+        jobs = [case.submit(0, MAX_ITER, False, resp=OKAY)
+                for _ in range(total)]
+        frames = frames_for(rng, code, total, 2.0)
+        frames[1] = overlong(frames[1])
+        case.attach(jobs, frames)
+        assert jobs[1].result['length_error']
+        queue_input(case, frames[0])
+        queue_input(case, frames[1])
+        case.drain()
+        case.mark('tail_dropped' if waiting else 'tail_dropped_alone')
+        case.rd(REG_STATUS, mask=decode | output, data=decode)
+        case.rd(REG_QUEUE)
+        if waiting:
+            case.comment('the third frame waits for a slot')
+            queue_input(case, frames[2])
+            case.wait(100)
+            case.inleft(n)
+            case.rd(REG_STATUS, mask=busy | decode | output,
+                    data=busy | decode)
+        for job in jobs:
+            case.queue_job(job, inputs=False)
+        case.sinkhold(0)
+        case.drain()
+    case.finish()
+    return case
+
+
+# =============================================================================
+# Writes around a submission
+# =============================================================================
+
+ORDER_ROUNDS = 8
+ORDER_CAP = 6
+
+
+@test
+def test_submit_order(args, rng):
+    case = new_case(args, 'test_submit_order: entries and weights of a valid '
+                    'profile rewritten between jobs')
+    cfg = case.cfg
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 4, 16, z)
+    other = cg.random_code(rng, 3, 10, lifting(args, args.zmax // 2))
+    weights = cg.trained_weights(rng, cfg)
+    loader = Loader(case)
+    loader.load(0, code, weights, ORDER_CAP)
+    loader.load(1, other, weights, ORDER_CAP)
+    base = case.prof[0][PROF_BASE]
+    count = case.prof[0][PROF_COUNT]
+    spare = case.prof[1][PROF_BASE]
+
+    def layer_of(k):
+        starts = layer_starts(case.snapshot(0)[0]) + [count]
+        for index in range(len(starts) - 1):
+            if starts[index] <= k < starts[index + 1]:
+                return range(starts[index], starts[index + 1])
+        raise ValueError('entry outside the range')
+
+    def change(kind):
+        """One rewrite of profile 0 as (address, word) pairs."""
+        k = int(rng.integers(count))
+        e = base + k
+        entry = Edge.from_word(case.edges[e], cfg)
+        if kind == 'shift':
+            entry.shift = (entry.shift + int(rng.integers(1, z))) % z
+            return [(edge_addr(e), entry.word(cfg))]
+        if kind == 'column':
+            used = {Edge.from_word(case.edges[base + j], cfg).col
+                    for j in layer_of(k)}
+            free = [c for c in range(code.cols) if c not in used]
+            if free:
+                entry.col = int(rng.choice(free))
+                return [(edge_addr(e), entry.word(cfg))]
+            return change('shift')
+        pairs = []
+        for t in rng.choice(ORDER_CAP, size=2, replace=False):
+            for j in rng.choice(count, size=4, replace=False):
+                w = int(case.weights[t, base + j])
+                o = int(case.offsets[t, base + j])
+                if kind == 'weight':
+                    w = int(rng.integers(cfg.weight_mask + 1))
+                else:
+                    o = (o + int(rng.integers(1, 8))) % 8
+                address = weight_addr(int(t), base + int(j))
+                pairs.append((address, w | (o << 8)))
+        return pairs
+
+    def outcome(snapshot, llr, et_en):
+        profile, w, o = snapshot
+        result = decode(profile, w, o, llr[None, :], ORDER_CAP, et_en, cfg)
+        return (result.bits[0].tobytes(), int(result.iterations[0]),
+                bool(result.converged[0]), int(result.changed[0]))
+
+    kinds = ('shift', 'column', 'weight', 'offset')
+    for round_index in range(ORDER_ROUNDS):
+        kind = kinds[round_index % len(kinds)]
+        et_en = round_index % 3 == 0
+        case.comment(f'round {round_index}: {kind} rewritten')
+
+        # The job on profile 1 gets its frame last, so the queue reads one
+        # job once the first job has retired
+        first = case.submit(0, ORDER_CAP, et_en, resp=OKAY)
+        waiting = case.submit(1, ORDER_CAP, True, resp=OKAY)
+        frame = frames_for(rng, code, 1, 3.0)[0]
+        llr, _ = ingest(frame, case.snapshot(0)[0].frame_beats)
+        old = first.snapshot
+        for _ in range(20):
+            pairs = change(kind)
+            trial = case.snapshot(0)
+            edges = dict(case.edges)
+            for address, word in pairs:
+                if address >= REG_WEIGHT_BASE:
+                    t, e = divmod((address - REG_WEIGHT_BASE) // 4, MAX_EDGES)
+                    trial[1][t, e] = word & cfg.weight_mask
+                    trial[2][t, e] = word >> 8
+                else:
+                    edges[(address - REG_EDGE_BASE) // 4] = word
+            profile = trial[0]
+            profile.edges = [Edge.from_word(edges[base + j], cfg)
+                             for j in range(count)]
+            if outcome(trial, llr, et_en) != outcome(old, llr, et_en):
+                break
+        else:
+            raise RuntimeError('no rewrite changes the result')
+
+        case.attach([first], [frame])
+        case.queue_job(first)
+
+        # Writes issued once QUEUE_STATUS shows the retirement are accepted,
+        # and the submission right after them sees every one
+        case.poll(REG_QUEUE, 0x001, 0x3FF)
+        case.retire(first)
+        case.mark(f'rewrite{round_index}')
+        for address, word in pairs:
+            case.wr(address, word, OKAY)
+        case.rd(prof_addr(0, PROF_VALID))
+        second = case.submit(0, ORDER_CAP, et_en, resp=OKAY)
+        case.wr(pairs[0][0], case.model_read(pairs[0][0])[0] ^ 0x0101, SLVERR)
+        case.wr(edge_addr(base + int(rng.integers(count))), 0, SLVERR)
+        case.wr(edge_addr(spare), 0, SLVERR)
+        for address, _ in pairs:
+            case.rd(address)
+
+        case.attach([waiting, second],
+                    [frames_for(rng, other, 1, 3.0)[0], frame])
+        assert not second.result['profile_error']
+        case.queue_job(waiting)
+        case.queue_job(second)
+        case.drain()
     case.finish()
     return case
 

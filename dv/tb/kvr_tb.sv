@@ -348,8 +348,8 @@ module kvr_tb;
     rst_ni = 1'b0;
     #1;
     kvr_tb_pkg::check(!(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid
-                        || s_axil_rvalid || s_axis_tready || m_axis_tvalid || irq),
-                      "ready, valid or irq_o high after reset was asserted");
+                        || s_axil_rvalid || s_axis_tready || m_axis_tvalid || m_axis_tlast || irq),
+                      "ready, valid, m_axis_tlast or irq_o high after reset was asserted");
     repeat (cycles == 0 ? 1 : int'(cycles)) @(posedge clk);
     rst_ni <= 1'b1;
   endtask

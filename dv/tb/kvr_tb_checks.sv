@@ -261,8 +261,8 @@ module kvr_tb_checks (
   assign any_valid = s_axil_bvalid || s_axil_rvalid || m_axis_tvalid;
 
   assert_ready_in_reset :
-  assert property (!rst_ni |-> !any_ready && !any_valid && !irq_o)
-  else kvr_tb_pkg::check_fail("ready, valid or irq_o high in reset");
+  assert property (!rst_ni |-> !any_ready && !any_valid && !m_axis_tlast && !irq_o)
+  else kvr_tb_pkg::check_fail("ready, valid, m_axis_tlast or irq_o high in reset");
 
   assert_ready_at_edge1 :
   assert property (rst_ni && edges == 0 |-> !any_ready)
