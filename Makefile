@@ -87,9 +87,11 @@ coverage:
 mutants:
 	$(PYTHON) $(ROOT)/dv/mutants/run.py --build $(BUILD)/mutants --jobs 4
 
-# Equivalence proofs of surviving mutants, outside CI
+# Equivalence proofs of surviving mutants, outside CI. The control must fail
+# on a killed mutant.
 equivalence:
 	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --build $(BUILD)/equivalence
+	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --build $(BUILD)/equivalence --control 16 cnu.ys
 
 # =============================================================================
 # Implementation (outside CI)

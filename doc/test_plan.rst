@@ -512,9 +512,20 @@ and test.
 
 A fault is killed when its test fails, and a stop by the testbench's cycle
 watchdog counts as a failure. A build error or a wall-clock time-out is not a
-kill. A fault that survives must get a new test or be proved equivalent with
-eqy (``make equivalence``). At most two faults may be waived, each with a
+kill. A fault that survives must get a new test or be proved equivalent
+(``make equivalence``). At most two faults may be waived, each with a
 written reason in ``dv/mutants/waivers.tsv``.
+
+An equivalence proof compares the original RTL with a copy that carries the
+fault, at ZMax 16, the smallest legal build. The rotator and lane proofs use
+eqy. The proof of ``kvr_cnu`` is a Yosys script, because eqy splits that unit
+into tens of thousands of partitions. It pairs the registers of both copies by
+name and structure and assumes that paired registers start equal. The clock
+gates are modelled as their enable latches with ``clk2fflogic``, and the
+register file macros stay black boxes, which are paired only when their inputs
+are proved equal. Every ``$equiv`` cell must be proved. ``make equivalence``
+also runs this proof on the killed fault 16, where it must report a
+difference, to show that the proof can fail.
 
 A row leaves the table only when its mutant does not build or its old text is
 gone from the file. When RTL changes move a line, the row keeps its id and
@@ -523,10 +534,11 @@ with new ids, so that the table keeps its size.
 
 The following table gives the verdicts on the current RTL.
 
-==========================  =====  ==========
-Verdict                     Rows   Ids
-==========================  =====  ==========
-Killed                      26     All others
-Equivalent, proved by eqy   3      17, 21, 22
-Waived                      1      24
-==========================  =====  ==========
+============================  =====  ==========
+Verdict                       Rows   Ids
+============================  =====  ==========
+Killed                        26     All others
+Equivalent, proved by eqy     3      17, 21, 22
+Equivalent, proved by Yosys   1      24
+Waived                        0
+============================  =====  ==========

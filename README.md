@@ -84,7 +84,7 @@ and NumPy and runs `make ci`.
 | `make ci`          | `lint`, `elab`, `test`, `formal`, `coverage`, `mutants` and `params`, as run by `.ci/run` |
 | `make perf`        | Throughput case, cycles per back-to-back frame                      |
 | `make accuracy`    | Frame error rate against the floating-point model                   |
-| `make equivalence` | eqy proofs of the mutants that no test can kill                     |
+| `make equivalence` | eqy and Yosys proofs of the mutants that no test can kill           |
 | `make synth`       | Flat synthesis at ZMax 128, and a hierarchical run for cells per unit |
 | `make pnr`         | Place and route at ZMax 32 from the same config and SDC             |
 | `make gate-smoke`  | Smoke case on the synthesized ZMax 32 netlist (after `make pnr`)    |
@@ -190,10 +190,10 @@ hang.
   checked by the `sched` unit testbench and the top-level cases. That
   `kvr_sched` pops only a valid entry and never pops, starts or flushes in the
   same cycle links the two proofs and is argued, not proved.
-- Mutant 24 of `dv/mutants/mutants.tsv` survives and is waived without a
-  proof. Its extra loop pass writes past the end of two arrays, which is
-  equivalent by inspection. The eqy setup for `kvr_cnu` splits into tens of
-  thousands of partitions and has not finished.
+- Mutant 24 of `dv/mutants/mutants.tsv` survives and is proved equivalent by
+  a Yosys script at ZMax 16 only. The proof rests on the slang frontend
+  dropping a write past the end of an array, as IEEE 1800 requires, and both
+  netlists come out identical.
 - The coverage figures count as a branch every coverage point on a line that
   holds more than one, which is looser than a count of decisions, so the 90%
   gate of `make coverage` is easy to meet.
