@@ -156,9 +156,8 @@ two reads in one cycle. A layer starts reading only when a slot is free.
 A slot must not be handed to a new layer while write steps of its old layer are
 still between W0 and W3. The scoreboard records the owning slot of each pending
 column, so the new layer would find its own slot on a column that the old layer
-still has to write and would read it without stalling. ``kvr_sched`` hands a
-slot over only after the old layer's last W3, or compares a layer tag instead
-of the slot number.
+still has to write and would read it without stalling. ``kvr_sched``
+therefore hands a slot over only after the old layer's last W3.
 
 4.2 Pipeline
 ------------
@@ -202,13 +201,13 @@ which is a profile error. The read proceeds without stalling and the job is
 flagged, so the scoreboard never waits on itself.
 
 Write-backs run in layer order, one layer at a time, so the APP memory sees
-every column's writes in visit order. A layer's records are written in R5 of its
-last edge, before its first APP write, and are read at every edge of its next
-visit.
-Together with the scoreboard this guarantees that a layer's next visit sees its
-own record, its signs and every column update of the previous visit, also in a
-code of one layer. The rotation state r[c] is updated at the APP write, not at
-the read, so a layer whose write-back is cancelled leaves no trace.
+every column's writes in visit order. A layer's records are written in R5 of
+its last edge, before its first APP write, and are read at every edge of its
+next visit. Together with the scoreboard this guarantees that a layer's next
+visit sees its own record, its signs and every column update of the previous
+visit, also in a code of one layer. The rotation state r[c] is updated at the
+APP write, not at the read, so a layer whose write-back is cancelled leaves no
+trace.
 
 A column that layer L writes at step k and a later layer reads at position j
 stalls that read unless j comes at least Λ + 1 + k cycles after L's last read.
@@ -216,7 +215,8 @@ This holds for the next layer and for the one after it, whose reads overlap L's
 write-back too. The edge order recommended in the Kinvara-LDPC Interface
 Specification, section 7.3, follows from this rule, and the test code generator
 applies it. The scoreboard rule is proved by k-induction for every state of a
-decode, as the Kinvara-LDPC Test Plan, section 2.3, describes.
+decode in a reduced build (ZMax 16, four columns, degree 4), as the
+Kinvara-LDPC Test Plan, section 2.3, describes.
 
 4.4 Early termination
 ---------------------
@@ -277,8 +277,9 @@ F      cycle after R5 of the last edge, finalize    check report
 iteration t-1) from its per-layer record memory in R2 of every edge, and the
 C2V sign of the edge from the sign memory at address ``layer * 32 + pos`` in
 R3. No lane register holds a record on the read side. With ``iter0`` set the
-weight and offset are forced to zero, so the old C2V is zero. The old hard decision that goes into the V2C buffer is the sign
-of the rotated APP value in R4.
+weight and offset are forced to zero, so the old C2V is zero. The old hard
+decision that goes into the V2C buffer is the sign of the rotated APP value in
+R4.
 
 A final-pass read (``valid`` and ``fin`` both set) uses the same APP read
 port and rotator. ``kvr_cnu`` and ``kvr_wram`` ignore it, and ``kvr_egress``
@@ -336,8 +337,8 @@ iteration t weight of the same edge into the write bank of its layer slot at
 its read position. ``wt_rdy`` is high while the weights of the next edge to be
 issued are available, and ``kvr_sched`` issues no decode read without it. A
 layer slot is only handed to a new layer after the last write step of its old
-layer has passed W0, so no bank entry is overwritten while it can still be
-read.
+layer has passed W3 (section 4.1), so no bank entry is overwritten while it can
+still be read.
 
 6. Frame flow
 =============
@@ -405,8 +406,9 @@ separated by that frame's final pass.
 ``kvr_egress`` packs the decisions of the information columns into 64-bit beats
 through a 128-bit gearbox that loads the decision buffer at most 64 bits at a
 time, so a column of Z above 64 is loaded in two pieces and its beats leave at
-two cycles per beat. Any Z that is a multiple of 8 packs without a divide. The status beat follows
-the data beats. Every output register holds its value under backpressure.
+two cycles per beat. Any Z that is a multiple of 8 packs without a divide.
+The status beat follows the data beats. Every output register holds its value
+under backpressure.
 
 6.5 Reset
 ---------
@@ -475,7 +477,8 @@ read multiplexer take about 1,650 cells at ZMax 128, and the macro of 275
 square micrometres takes about the area of those cells. The list is read one
 cycle ahead of the write step, so the read register of the macro replaces that
 of the flop list and the cycle timing is unchanged. The read data arrives
-218 ps after the clock and passes one multiplexer into the write step.
+218 ps after the clock in the macro's library timing and passes one multiplexer
+into the write step.
 
 A weight word holds eight consecutive edges of one iteration at word address
 64 * t + e / 8. ``kvr_wram`` streams the weights of the running frame in issue
@@ -515,9 +518,9 @@ The target is 1,800 cycles, which gives 0.73 Gbit/s of information at 320 MHz.
 --------
 
 The area target is 700 standard cells per lane (89,600 at ZMax 128) in
-``make synth``, with macros counted apart. The ASAP7 library has no enable flop, so
-every register that holds a value costs a multiplexer per bit, and such
-registers are kept out of the lanes by the following rules:
+``make synth``, with macros counted apart. The ASAP7 library has no enable
+flop, so every register that holds a value costs a multiplexer per bit, and
+such registers are kept out of the lanes by the following rules:
 
 1. Once an edge passes R0, or a write step passes W0, it runs to the end of
    its pipeline without stalling. Lane pipeline registers are free-running
@@ -548,9 +551,7 @@ Shared control    Ingest column register, egress, rotation state,   75
 Total                                                               683
 ================  ================================================  =========
 
-The margin is small. One lane and the shared control are synthesized early, and
-if the total exceeds the target the lane datapath is reworked before any other
-unit is optimized. A weighting path of a few adders with term selects is well
+The margin is small. A weighting path of a few adders with term selects is well
 under the 1.5 ns of a 16 x 16 multiply at the slow corner and fits one stage of
 the 3.125 ns period. The 128-lane reductions (check parity, decision flips,
 bits changed) are registered trees of at most three levels per stage.

@@ -9,15 +9,15 @@ Kinvara-LDPC Design Review
 1. Findings
 ===========
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the architecture. They worked concrete cases through it and
-recomputed its budgets. A second review of the revised architecture covered
+The architecture was reviewed before design work, with only the requirements
+and the architecture as input. Concrete cases were worked through it and its
+budgets were recomputed. A second review of the revised architecture covered
 the record memories, reset and the input stream. Findings DR-1 to DR-10 come
 from the first review and SR-1 to SR-4 from the second. Every fix is part of
 the Kinvara-LDPC Architecture and the Kinvara-LDPC Interface Specification.
 
 The following table gives each finding with its failing case, the fix and the
-test or run that covers it.
+test or run that checks it.
 
 =====  ========  ================================  ================================  ================
 ID     Severity  Failing case                      Fix or reason for none            Test or run
@@ -31,10 +31,8 @@ DR-1   high      The edge-order rule ignored       The rule also orders the colu
                  layer and a worst frame of 1,816
                  cycles.
 DR-2   high      Λ was ambiguous. Counted to W0    Λ is counted from R0 of the last  ``sched`` unit
-                                                                                     test,
-                                                                                     ``test_raw_distance``
-                 with the pending clear in W3,     read to the first APP write in
-                 the real read-after-write         W3 and is at most 9 cycles. A
+                 with the pending clear in W3,     read to the first APP write in    test,
+                 the real read-after-write         W3 and is at most 9 cycles. A     ``test_raw_distance``
                  distance was three cycles longer  waiting read passes in the cycle
                  than the edge-order rule          after the write and sees the new
                  assumed, which gave 1,782 to      value.
@@ -82,8 +80,8 @@ DR-8   medium    A field of a valid, idle profile  A write to any descriptor fie
                  accepted and decoded garbage or
                  hung.
 DR-9   medium    An internal reset synchronizer    No internal synchronizer, since   ``test_reset``
-                 held the block in reset for two   rst_ni is released
-                 cycles after rst_ni rose. A       synchronously. Every ready is a
+                 held the block in reset for two   ``rst_ni`` is released
+                 cycles after ``rst_ni`` rose. A   synchronously. Every ready is a
                  transfer in the first cycle       register that is 0 in reset, and
                  after release was lost or hung,   the acceptance cycle after
                  depending on how ready was        release is specified.
@@ -110,9 +108,9 @@ SR-3   medium    The edge table and weight memory  Edge table and weight memory 
                  an asynchronous reset asserted    reset and must be reloaded. The
                  during a RAM write can damage     reset tests reload them.
                  the word being written.
-SR-4   medium    The tail of an overlong frame     tready is held high while the     ``test_length_errors``
-                 could block the input until       tail is dropped, whether or not
-                 another job was submitted,        a job or slot is free.
-                 because tready depended on a
-                 waiting job.
+SR-4   medium    The tail of an overlong frame     ``s_axis_tready`` is held high    ``test_length_errors``
+                 could block the input until       while the tail is dropped,
+                 another job was submitted,        whether or not a job or slot is
+                 because ``s_axis_tready``         free.
+                 depended on a waiting job.
 =====  ========  ================================  ================================  ================

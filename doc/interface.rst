@@ -76,14 +76,14 @@ Port                 Direction  Width  Description
 ``kvr_top`` has one parameter ``Cfg`` of type ``kvr_pkg::kvr_cfg_t``. The
 following table gives its fields, the default build and the values that are
 tested. Fields marked fixed must keep their default. ZMax 16 with MaxCols 4 is
-used only by the formal proof of the scheduler.
+used only by the formal proofs of the scheduler.
 
 ===============  =======  ============================  ========================
 Field            Default  Tested values                 Meaning
 ===============  =======  ============================  ========================
 ``ZMax``         128      32, 64, 128, 256              Lanes, largest Z
 ``AppWidth``     8        7, 8, 9                       APP and V2C width (A)
-``WeightWidth``  6        4 to 8                        Weight width
+``WeightWidth``  6        4, 6, 8                       Weight width
 ``LlrWidth``     6        fixed                         Channel LLR width
 ``MagWidth``     5        fixed                         C2V magnitude width
 ``OffsetWidth``  3        fixed                         Offset width
@@ -136,8 +136,8 @@ Every accepted job produces exactly one result on the output stream, and
 results leave in the order the jobs were accepted. A refused submission
 produces nothing. A result consists of the data beats of the decided
 information bits followed by one status beat with ``m_axis_tlast`` set
-(section 6). Output backpressure is unlimited. It stalls decoding and then the input,
-and nothing is lost.
+(section 6). Output backpressure is unlimited. It stalls decoding and then the
+input, and nothing is lost.
 
 4.3 Interrupt
 -------------
@@ -331,8 +331,8 @@ Bits     Field   Description
 -----------------
 
 The weight and offset of edge e in iteration t (0 to 31) are at
-0x10000 + 4 * (512 * t + e). The following table gives the fields. WEIGHT stores only its low
-WeightWidth bits, and the bits above them read 0.
+0x10000 + 4 * (512 * t + e). The following table gives the fields. WEIGHT
+stores only its low WeightWidth bits, and the bits above them read 0.
 
 ======  ======  ==============================================================
 Bits    Field   Description
@@ -385,8 +385,8 @@ Beat b of a frame carries LLRs 8b to 8b+7, with LLR 8b+i in byte i (bits 8i+7
 to 8i). Each byte is an 8-bit two's complement container, and the block
 saturates it to the 6-bit range -32 to 31. A positive LLR favors a 0 bit. The
 codeword is column-major. LLR c * Z + j belongs to lane j of base-matrix
-column c. A frame is COLS * Z / 8 beats long, and ``s_axis_tlast`` is set on its last
-beat.
+column c. A frame is COLS * Z / 8 beats long, and ``s_axis_tlast`` is set on
+its last beat.
 
 6.2 Output data beats
 ---------------------
@@ -495,9 +495,9 @@ in decoding.
 ----------------
 
 The APP memory holds one value per bit. At the start of a frame
-APP[c][j] = y[c * Z + j] for every column c < COLS and lane j < Z. Each layer of degree d with
-entries e_0 to e_(d-1) in read order is then processed in iteration t for every
-lane i < Z as follows::
+APP[c][j] = y[c * Z + j] for every column c < COLS and lane j < Z. Each layer
+of degree d with entries e_0 to e_(d-1) in read order is then processed in
+iteration t for every lane i < Z as follows::
 
    for k = 0 .. d-1                                   read phase
        a[k]  = APP[c[e_k]][(i + s[e_k]) mod Z]

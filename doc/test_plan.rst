@@ -9,18 +9,19 @@ Kinvara-LDPC Test Plan
 1. Verification
 ===============
 
-Kinvara-LDPC is verified at two levels. Every unit has its own testbench in
+Kinvara-LDPC is tested at two levels. Every unit has its own testbench in
 ``dv/unit/<unit>``, which drives the unit's ports and compares its outputs with
-a reference written from the Kinvara-LDPC Interface Specification and
-Architecture. The top-level testbench ``kvr_tb`` in ``dv/tb`` runs case
-scripts against ``kvr_top``. Each script is written by
+a reference written from the Kinvara-LDPC Interface Specification and the
+Kinvara-LDPC Architecture. The top-level testbench ``kvr_tb`` in ``dv/tb``
+runs case scripts against ``kvr_top``. Each script is written by
 ``dv/model/make_case.py`` from the bit-exact Python model, so every expected
 register value, output beat and status beat comes from the model and never
 from the design. Protocol checks on the top-level ports run in every case.
 Among them, ``irq_o`` must be high within four clock edges of a status beat
 whose retirement sets an enabled JOB_DONE, LENGTH_ERR or PROFILE_ERR bit.
 
-``make test`` runs the unit tests and the top-level CI case set.
+``make test`` runs the register header check, the model self-tests, the unit
+tests and the top-level CI case set.
 ``make coverage`` runs the same tests on builds instrumented for coverage,
 merges the data and checks it against section 5.
 
@@ -265,7 +266,8 @@ without an open layer. The ``perf``, ``test_et_short_codes`` and
 
 The following table maps each feature of the Interface Specification to the
 tests that exercise it and to the cover points of section 4 that show it was
-reached. The section column refers to the Interface Specification.
+reached. The section column refers to the Kinvara-LDPC Interface
+Specification.
 
 =============================  =======  ==========  ==========================  =====================================
 Feature                        Section  Units       Top-level cases             Cover points
@@ -303,8 +305,7 @@ Scoreboard and edge order      7.2,     sched       ``test_raw_distance``,      
                                                     ``test_edge_order``         ``cov_wback_finalize_wait``
 Cap and early termination      8.3      sched, cnu  ``test_caps``,              ``cov_status_early_stop``,
                                                     ``test_et_short_codes``,    ``cov_early_stop_short_code``,
-                                                    ``test_eight_profiles_et``
-                                                                                ``cov_et_decode_end``,
+                                                    ``test_eight_profiles_et``  ``cov_et_decode_end``,
                                                                                 ``cov_et_read_block``,
                                                                                 ``cov_wback_verdict_wait``,
                                                                                 ``cov_status_converged_without_et``,
@@ -504,11 +505,11 @@ stop pattern without its partner counts as a failure.
 
 ``make mutants`` checks that the tests catch faults in the RTL. It applies 30
 one-line faults, one at a time, each to its own copy of the tree, and runs the
-test named for it. Half of the faults are in control logic (sequencer,
-register block, ingest, egress and weight memory) and half in the datapath
-(check-node unit and rotator). Their lines were drawn once with ``shuf``, and
-``dv/mutants/mutants.tsv`` holds each fault as file, line, old text, new text
-and test.
+test named for it. Half of the faults are drawn from control logic
+(sequencer, register block, ingest, egress and weight memory) and half from
+the datapath (check-node unit and rotator). Their lines were drawn once with
+``shuf``, and ``dv/mutants/mutants.tsv`` holds each fault as id, unit, file,
+line, old text, new text and test.
 
 A fault is killed when its test fails, and a stop by the testbench's cycle
 watchdog counts as a failure. A build error or a wall-clock time-out is not a
@@ -532,7 +533,8 @@ gone from the file. When RTL changes move a line, the row keeps its id and
 takes the new line number. Replacement rows are added by ``draw.py --add``
 with new ids, so that the table keeps its size.
 
-The following table gives the verdicts on the current RTL.
+The following table gives the verdicts of ``make mutants`` and
+``make equivalence`` on the current RTL.
 
 ============================  =====  ==========
 Verdict                       Rows   Ids
