@@ -90,12 +90,13 @@ and NumPy and runs `make ci`.
 | `make gate-smoke`  | Smoke case on the synthesized ZMax 32 netlist (after `make pnr`)    |
 | `make gate-xcheck` | Control outputs known after reset, netlist started from X in Icarus |
 
+Both gate-level checks take the routed netlist instead with `NETLIST=routed`
+(for example `make -C dv/gate smoke NETLIST=routed`).
+
 Build products go to `build/`. `make ci` needs about 10 GB of free disk for
 its simulator builds. The runs outside CI are `perf`, `accuracy`,
 `equivalence`, `synth`, `pnr`, `gate-smoke` and `gate-xcheck`.
-`.ci/run` took 2,057 s (34 minutes) on an eight-core machine on which two
-synthesis runs and a gate-level build ran at the same time for most of it.
-It has not been timed on an idle machine, where the specification's aim is
+`.ci/run` has not been timed on the current tests. The specification aims at
 half an hour.
 
 ### Layout setup
@@ -122,8 +123,10 @@ The following table lists the targets and the make target that measured each.
 | Routed at ZMax 32, router DRC and slack at both corners    | clean         | not completed     | `make pnr`      |
 
 The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
-and the RTL fails 5.90% of them, counted from its output beats. The throughput figure is the steady-state interval between
-status beats of six back-to-back frames with early termination off.
+and the RTL fails 5.90% of them, counted from its output beats. The
+throughput figure is the mean of six intervals between the status beats of
+eight back-to-back frames, with the first interval left out and early
+termination off.
 
 The synthesis at ZMax 128 has 140,299 standard cells and 183 macros. The
 hierarchical run of the same configuration splits the cells by unit as the
@@ -154,20 +157,19 @@ Every item below has a line and a reason. None is a known data corruption or
 hang.
 
 - Area is 1,096 standard cells per lane against 700 (`make synth`, ZMax 128).
-  The last round took it from 1,206 with three-way select levels in the
-  rotator (144 to 113 cells per lane in a synthesis of the rotator alone),
-  clock-gated registers in the register block, ingest, egress and sequencer,
-  and the write-order lists in a register file. The two weighting circuits of
-  each lane are about 515 of the lanes' cells per lane. Restricted-column
-  arrays, a per-weight saturation limit and a plain multiplier were compared,
-  and none was smaller in the flat synthesis. The only change found that comes
-  near 700 stores the weighted C2V magnitude, which the compressed message
-  storage of the specification rules out.
+  Three-way select levels in the rotator, clock-gated registers in the
+  register block, ingest, egress and sequencer, and the write-order lists in
+  a register file brought it down from 1,206. The lanes hold 916 cells per
+  lane (per-unit table of `make synth`), and the two weighting circuits of
+  each lane are the largest part of them. Restricted-column arrays, a per-weight
+  saturation limit and a plain multiplier were tried on copies of the lane,
+  and none was smaller in the flat synthesis. The only change found that
+  comes near 700 stores the weighted C2V magnitude, which the compressed
+  message storage of the specification rules out.
 - A one-stage rotator fed straight from the APP memory, with the APP read
-  moved two cycles later, saved about 1,900 cells at ZMax 128 in a synthesis of
-  the rotator alone. It only does so with each rotation level kept as its own
-  module, because flat synthesis grows that network to 26,640 cells, and it
-  changes the pipeline, so it has not been taken.
+  moved two cycles later, was smaller only with each rotation level kept as
+  its own module, because flat synthesis grows that network. It also changes
+  the pipeline, so it has not been taken.
 - `make pnr` has not completed, so the release criteria of the specification
   are not met yet. The one run so far, on the RTL before the latest area
   changes (59,915 cells and 38 macros at ZMax 32), had no global-route
@@ -190,26 +192,30 @@ hang.
   checked by the `sched` unit testbench and the top-level cases. That
   `kvr_sched` pops only a valid entry and never pops, starts or flushes in the
   same cycle links the two proofs and is argued, not proved.
-- Mutant 24 of `dv/mutants/mutants.tsv` survives and is proved equivalent by
-  a Yosys script at ZMax 16 only. The proof rests on the slang frontend
-  dropping a write past the end of an array, as IEEE 1800 requires, and both
-  netlists come out identical.
+- Mutants 17, 21 and 22 (eqy) and 24 (a Yosys equivalence script) of
+  `dv/mutants/mutants.tsv` survive every test and are proved equivalent by
+  `make equivalence` at ZMax 16 only. The proof of mutant 24 rests on the
+  slang frontend dropping a write past the end of an array, as IEEE 1800
+  requires, so both netlists come out identical.
 - The coverage figures count as a branch every coverage point on a line that
   holds more than one, which is looser than a count of decisions, so the 90%
   gate of `make coverage` is easy to meet.
-- The clock gates of reset registers in `kvr_csr` and `kvr_egress` drive the gate's test enable from the inverted reset, so that
-  the registers see a clock in reset. Scan insertion would have to combine it
-  with the real scan enable.
+- The clock gates of reset registers in `kvr_csr` and `kvr_egress` drive the
+  gate's test enable from the inverted reset, so that the registers see a
+  clock in reset. Scan insertion would have to combine it with the real scan
+  enable.
 - The record memories at ZMax 128 use 12 and 3 of the 32 rows of their 109
   `fakeregfile_32x46` macros. No macro of the platform with a read and a
-  write port is smaller per bit of width (architecture section 7).
+  write port is smaller per bit of width (the Kinvara-LDPC Architecture,
+  section 7).
 - Three top-level checks rest on more than the Interface Specification
   states. The interrupt timing check watches only `irq_o`, so it is sharp only
   where the raised bit is the only one enabled, as in `test_irq_sources` and
   `test_both_errors`. `test_irq_sources` assumes that a register write takes
   effect by its write response. `test_queue_hold` takes its bound of at most
-  three frames accepted behind a held output from the Kinvara-LDPC
-  Architecture, section 6.3, because the interface fixes only the lower bound.
+  three frames accepted behind a held output from the release of a channel
+  slot at the end of its frame's final pass (the Kinvara-LDPC Architecture,
+  section 6.3), because the interface fixes only the lower bound.
 - No top-level case reaches a counter wrap at 2^32, because the counters
   are read-only and about 10^10 bus cycles would be needed.
 - `test_access_timing` checks the one-cycle bound on host accesses to the
