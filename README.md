@@ -63,6 +63,15 @@ The Kinvara-LDPC Interface Specification describes the ports, registers and
 decoding rules, and the Kinvara-LDPC Architecture describes the design. The
 register header for software is in `sw/`.
 
+## Release 1.0
+
+Release 1.0 has every feature of the specification, and no data corruption
+or hang is known. It misses two figures of the specification, which the
+known issues list with their best values. The cells per lane are above the
+target, and `make pnr` has not reached a routed layout at ZMax 32, so the
+layout criteria of a release (every net routed, no router DRC violation and
+no negative slack at either corner) are not met.
+
 ## Build and test
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
@@ -103,10 +112,11 @@ half an hour.
 
 `syn/config.mk` sizes the core for 40% utilization at an aspect ratio of 1
 with a 2 um margin. In the layout run listed under known issues this gave a
-core of 56,659 square micrometres for 22,849 of cells and macros at ZMax 32,
-and the low utilization leaves routing room around the macros. The placement density of 0.60 is the platform default.
-The macro halo is 2 um instead of the platform's 10 um, because a 10 um ring
-around each macro would block most of the core. `make pnr` ends with a report
+core of 55,610 square micrometres for 22,426 square micrometres of cells and
+macros at ZMax 32, and the low utilization leaves routing room around the
+macros. The placement density of 0.60 is the platform default. The macro halo
+is 2 um instead of the platform's 10 um, because a 10 um ring around each
+macro would block most of the core. `make pnr` ends with a report
 of routed and unrouted nets, router DRC violations, worst and total negative
 setup and hold slack at the WC and BC corners, cells, macros and core area.
 
@@ -114,13 +124,14 @@ setup and hold slack at the WC and BC corners, cells, macros and core area.
 
 The following table lists the targets and the make target that measured each.
 
-| Result                                                     | Target        | Measured          | Measured by     |
-|------------------------------------------------------------|---------------|-------------------|-----------------|
-| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations  | at most 1,800 | 1,510             | `make perf`     |
-| Frame errors where floating point fails 5% of 4,000 frames | at most 7.5%  | 5.90%             | `make accuracy` |
-| Standard cells per lane at ZMax 128, macros apart          | at most 700   | 1,096 (missed)    | `make synth`    |
-| Worst setup slack at 320 MHz, ZMax 128, before placement   | at least 0    | +118 ps           | `make synth`    |
-| Routed at ZMax 32, router DRC and slack at both corners    | clean         | not completed     | `make pnr`      |
+| Result                                                     | Target        | Measured                     | Measured by     |
+|------------------------------------------------------------|---------------|------------------------------|-----------------|
+| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations  | at most 1,800 | 1,510                        | `make perf`     |
+| Frame errors where floating point fails 5% of 4,000 frames | at most 7.5%  | 5.90%                        | `make accuracy` |
+| Standard cells per lane at ZMax 128, macros apart          | at most 700   | 1,096 (missed)               | `make synth`    |
+| Worst setup slack at 320 MHz, ZMax 128, before placement   | at least 0    | +118 ps                      | `make synth`    |
+| Router DRC violations at ZMax 32, every net routed         | 0             | 10,006, run stopped (missed) | `make pnr`      |
+| Setup and hold slack after routing, WC and BC corners      | at least 0    | not reached (missed)         | `make pnr`      |
 
 The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
 and the RTL fails 5.90% of them, counted from its output beats. The
@@ -170,15 +181,27 @@ hang.
   moved two cycles later, was smaller only with each rotation level kept as
   its own module, because flat synthesis grows that network. It also changes
   the pipeline, so it has not been taken.
-- `make pnr` has not completed, so the release criteria of the specification
-  are not met yet. The one run so far, on the RTL before the latest area
-  changes (59,915 cells and 38 macros at ZMax 32), had no global-route
-  overflow and +1,374 ps of setup slack after clock-tree synthesis. Its first
-  detailed-routing pass took 58 minutes and left 18,118 violations, most of
-  them end-of-line keep-out and spacing on M2, and the run was stopped in the
-  second pass.
+- `make pnr` has not reached a routed layout at ZMax 32 in two attempts, so
+  the layout criteria of a release are not met. The second run, on the
+  current RTL (52,591 cells and 39 macros after synthesis), placed the design
+  with no global-route overflow and +1,225 ps of setup slack at the WC corner
+  after global routing. The flow's hold repair added 1,610 buffers, its worst
+  endpoints being data inputs of the APP and ingest macros, and left +0.01 ps
+  of hold slack at WC. The first detailed-routing pass took 38 minutes and
+  left 17,261 violations, most of them end-of-line keep-out, spacing and
+  shorts on M2. The router needed up to 23.7 GB, which this eight-core
+  machine with 23 GB of memory only reached with a swap file. The second pass
+  had brought the count down to 10,006 when the run was stopped, 43 minutes
+  and 70% into that pass, to free the machine. The first attempt, on earlier
+  RTL with 59,915 cells, ended the same way after 18,118 violations in its
+  first pass. Slack at the BC corner after routing was therefore never
+  measured. A routed layout needs a run of several hours on a machine with
+  more memory, or a layout at reduced size, which the specification allows
+  past 40,000 cells. The synthesis step of `make -C syn pnr ZMAX=16` gave
+  42,437 cells, so ZMax 16 is still above that size and a unit-by-unit layout
+  is the other choice.
 - The gate-level checks ran on the synthesized ZMax 32 netlist of the current
-  RTL (52,552 cells), not on a routed one. `make gate-xcheck` passed, with
+  RTL (52,591 cells), not on a routed one. `make gate-xcheck` passed, with
   every listed control output known for 400 cycles after reset, and
   `make gate-smoke` passed its case. The smoke build uses simple models of
   three sequential cells (`DFFHQx4`, `DFFASRHQNx1`, `ICGx1`), because Verilator
