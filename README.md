@@ -105,8 +105,10 @@ Both gate-level checks take the routed netlist instead with `NETLIST=routed`
 Build products go to `build/`. `make ci` needs about 10 GB of free disk for
 its simulator builds. The runs outside CI are `perf`, `accuracy`,
 `equivalence`, `synth`, `pnr`, `gate-smoke` and `gate-xcheck`.
-`.ci/run` has not been timed on the current tests. The specification aims at
-half an hour.
+`.ci/run` took 2,258 s (38 minutes) on a clean clone with an empty HOME, on an
+eight-core machine that also built and ran the gate-level smoke case during
+its last twenty minutes. The specification aims at half an hour (known
+issues).
 
 ### Layout setup
 
@@ -239,6 +241,10 @@ hang.
   three frames accepted behind a held output from the release of a channel
   slot at the end of its frame's final pass (the Kinvara-LDPC Architecture,
   section 6.3), because the interface fixes only the lower bound.
+- `.ci/run` takes about 38 minutes against the specification's aim of half an
+  hour. The mutation check alone builds 30 testbenches, and the parameter
+  builds and the coverage run repeat the top-level cases, so a shorter run
+  would mean fewer seeds or builds in CI.
 - No top-level case reaches a counter wrap at 2^32, because the counters
   are read-only and about 10^10 bus cycles would be needed.
 - `test_access_timing` checks the one-cycle bound on host accesses to the
