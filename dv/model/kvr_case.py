@@ -541,8 +541,8 @@ class Case:
             done.extend(jobs)
         return done
 
-    def drain(self):
-        self.emit('drain')
+    def drain(self, command='drain'):
+        self.emit(command)
         for job in self.jobs:
             if job.state == 'running':
                 self.retire(job)
@@ -550,11 +550,7 @@ class Case:
 
     def drain_output(self):
         """Like drain, but input beats may stay behind in the source."""
-        self.emit('outdrain')
-        for job in self.jobs:
-            if job.state == 'running':
-                self.retire(job)
-        self.wait(8)
+        self.drain('outdrain')
 
     def inleft(self, low, high=None):
         self.emit(f'inleft {low}' if high is None else f'inleft {low} {high}')
