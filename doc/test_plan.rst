@@ -181,21 +181,31 @@ build's widths. Every case compares every output bit with the model.
 2.3 Formal proofs
 -----------------
 
-``make formal`` runs two SymbiYosys proofs at ZMax 16 with four columns,
-three layer slots and degree 4. Both take this configuration from one include
-file of ``dv/formal``. The scoreboard proof connects ``kvr_sched_issue``,
-``kvr_sched_wback`` and ``kvr_sched_verdict`` to a free edge stream and to a
-model of ``kvr_cnu``. The stream follows the rules of a well-formed profile. A
-head entry stays until it is taken, no column repeats inside a layer, a layer
-ends at the largest degree, and nothing follows the final iteration or the end
-of the decode. The ``kvr_cnu`` model writes every step back in W3 with the
-column of its buffered read and sends layer checks and flip reports at fixed
-delays. A monitor numbers the layers and counts the open reads of every
-column. The stream proof shows that the prefetch queue of ``kvr_sched_fetch``
-presents such a stream for any table contents. It counts the iteration one bit
-wider than the entry field, so it also covers a cap of MaxIter. The column
-rule is a profile rule, and a profile that breaks it is flagged as a profile
-error.
+``make formal`` runs three SymbiYosys proofs at ZMax 16 with four columns,
+three layer slots and degree 4. All three take this configuration from one
+include file of ``dv/formal``. The scoreboard proof connects
+``kvr_sched_issue``, ``kvr_sched_wback`` and ``kvr_sched_verdict`` to a free
+edge stream and to a model of ``kvr_cnu``. The stream follows the rules of a
+well-formed profile. A head entry stays until it is taken, no column repeats
+inside a layer, a layer ends at the largest degree, and nothing follows the
+final iteration or the end of the decode. The ``kvr_cnu`` model writes every
+step back in W3 with the column of its buffered read and sends layer checks and
+flip reports at fixed delays. A monitor numbers the layers and counts the open
+reads of every column. The stream proof shows that the prefetch queue of
+``kvr_sched_fetch`` presents such a stream for any table contents. It counts
+the iteration one bit wider than the entry field, so it also covers a cap of
+MaxIter. The column rule is a profile rule, and a profile that breaks it is
+flagged as a profile error.
+
+The stream proof assumes that ``kvr_sched`` pops only a valid entry and never
+pops, starts or flushes the prefetch queue in the same cycle. The link proof
+shows these four rules on the whole of ``kvr_sched``, with its four submodules
+and every input left free. Each rule is also a concurrent assertion of
+``kvr_sched`` (``assert_fetch_pop_valid``, ``assert_fetch_pop_not_start``,
+``assert_fetch_pop_not_flush`` and ``assert_fetch_start_not_flush``), so every
+simulation with ``--assert`` checks it as well. A planted fault in a copy of
+``kvr_sched.sv`` breaks each rule in turn, and a bounded run of the link
+harness finds a trace from reset for each within ten cycles.
 
 The following table lists the proof tasks.
 
@@ -216,6 +226,12 @@ Stream ``prove``        Induction, length 2  Entries only between start and flus
                                              until taken
 Stream ``cover``        16 cycles            A full queue, a second iteration, a layer
                                              of the largest degree
+Link ``prove``          Induction, length 2  A pop only of a valid entry, no two of
+                                             pop, start and flush in one cycle, for
+                                             any inputs of ``kvr_sched``
+Link ``cover``          20 cycles            A pop, a pop that ends an iteration, a
+                                             flush, a start while a result waits for
+                                             its final pass
 ======================  ===================  ==========================================
 
 The induction rests on helper invariants. Every pending column has exactly one
@@ -249,17 +265,20 @@ flip report has arrived. The invariants state the following:
 These invariants are kept in the proof harness, not in the units, because they
 span all three units and the ``kvr_cnu`` model.
 
-The proofs leave out the frame control of ``kvr_sched``, which is the frame
-accept, the copy into the APP memory, the final pass, the wait for the layer
-checks of a discarded decode and back-to-back decodes. The verdict value
-itself, which is formed from the layer checks and the flip reports, is not
-checked by the proofs, and neither is the timing of the real ``kvr_cnu``
-against the fixed delays of its model. That ``kvr_sched`` pops only a valid
-entry and never pops, starts or flushes in the same cycle links the two proofs
-and is argued, not proved. The ``sched`` unit testbench checks these parts
-against its expected read sequence and flags any write step or write-back
-without an open layer. The ``perf``, ``test_et_short_codes`` and
-``test_eight_profiles_et`` cases check them at the top level.
+Apart from the four link rules, the proofs leave out the frame control of
+``kvr_sched``, which is the frame accept, the copy into the APP memory, the
+final pass, the wait for the layer checks of a discarded decode and
+back-to-back decodes. The verdict value itself, which is formed from the layer
+checks and the flip reports, is not checked by the proofs, and neither is the
+timing of the real ``kvr_cnu`` against the fixed delays of its model. The
+stream proof also assumes that the frame fields which ``kvr_sched`` holds for
+the prefetch queue change only in the cycle after a start, and that the cap
+lies between 1 and MaxIter. The first is checked in simulation only, by
+``assert_fetch_frame_held``, and ``kvr_csr`` refuses a job with any other cap.
+The ``sched`` unit testbench checks these parts against its expected read
+sequence and flags any write step or write-back without an open layer. The
+``perf``, ``test_et_short_codes`` and ``test_eight_profiles_et`` cases check
+them at the top level.
 
 3. Features
 ===========

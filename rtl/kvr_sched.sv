@@ -569,6 +569,17 @@ module kvr_sched #(
         copy_frame_q.prof.layers
       }
   ));
+
+  // Handshake with the prefetch queue, which the kvr_sched_fetch proof
+  // assumes and the kvr_sched_link_fv proof shows
+  assert_fetch_pop_valid :
+  assert property (ent_pop |-> ent_valid);
+  assert_fetch_pop_not_start :
+  assert property (!(ent_pop && accept));
+  assert_fetch_pop_not_flush :
+  assert property (!(ent_pop && dec_end));
+  assert_fetch_start_not_flush :
+  assert property (!(accept && dec_end));
 `endif
 
 endmodule

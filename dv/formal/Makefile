@@ -6,7 +6,8 @@ ROOT  := $(abspath ../..)
 BUILD ?= $(ROOT)/build/formal
 
 PROOFS := kvr_sched_fv:prove kvr_sched_fv:cover \
-  kvr_sched_fetch_fv:prove kvr_sched_fetch_fv:cover
+  kvr_sched_fetch_fv:prove kvr_sched_fetch_fv:cover \
+  kvr_sched_link_fv:prove kvr_sched_link_fv:cover
 
 .PHONY: formal clean
 

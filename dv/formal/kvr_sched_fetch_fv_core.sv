@@ -143,7 +143,7 @@ module kvr_sched_fetch_fv_core #(
       && 32'(cap_i) <= Cfg.MaxIter;
 
   // kvr_sched pops only a valid entry and never pops, starts or flushes in
-  // the same cycle
+  // the same cycle, as kvr_sched_link_fv.sby proves
   assign env_ok_o = held_ok && (!pop_i || ent_valid) && !(pop_i && start_i)
       && !(pop_i && flush_i) && !(start_i && flush_i);
 

@@ -86,7 +86,7 @@ and NumPy and runs `make ci`.
 | `make lint`        | Verilator `-Wall` and slang on the default and layout builds        |
 | `make elab`        | Yosys check for latches, loops, undriven and multiply driven nets   |
 | `make test`        | Register header check, model self-tests, unit and top-level tests   |
-| `make formal`      | SymbiYosys proofs of the scoreboard and of the edge stream          |
+| `make formal`      | SymbiYosys proofs of the scoreboard, the edge stream and their link |
 | `make coverage`    | Line and branch coverage by `verilator_coverage` and lcov, and the test plan's cover points |
 | `make mutants`     | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`              |
 | `make params`      | Parameter builds, each with multi-frame bit-exact cases, the weighting and ingest sweeps and the register map |
@@ -212,11 +212,14 @@ hang.
 - The scoreboard proof of `make formal` holds in every state of a decode and
   after its end (k-induction of length 2 with helper invariants), and a second
   proof shows that the prefetch queue of `kvr_sched_fetch` presents the edge
-  stream that the first one assumes. The frame control of `kvr_sched` (frame
+  stream that the first one assumes. A third proof links them. It shows by
+  k-induction, for any inputs of `kvr_sched`, that an entry is popped only
+  while the queue presents one and that no two of pop, start and flush fall
+  in one cycle. Beyond these rules the frame control of `kvr_sched` (frame
   accept, copy, final pass, back-to-back decodes) is outside the proofs and is
-  checked by the `sched` unit testbench and the top-level cases. That
-  `kvr_sched` pops only a valid entry and never pops, starts or flushes in the
-  same cycle links the two proofs and is argued, not proved.
+  checked by the `sched` unit testbench and the top-level cases. The second
+  proof also assumes that the held frame fields change only after a start,
+  which is checked in simulation only.
 - Mutants 17, 21 and 22 (eqy) and 24 (a Yosys equivalence script) of
   `dv/mutants/mutants.tsv` survive every test and are proved equivalent by
   `make equivalence` at ZMax 16 only. The proof of mutant 24 rests on the
