@@ -147,7 +147,8 @@ Case                        Content
                             and in-use writes refused, the frame sent for the
                             ninth job kept for the next accepted one
 ``test_access_timing``      Decode time with and without edge table
-                            accesses, weights read and written during
+                            accesses, one access per decode under stream
+                            traffic, weights read and written during
                             decoding in words shared with in-use entries
 ``test_ignored_writes``     Writes to counters, read-only registers, CTRL
                             and unmapped neighbours of mapped addresses
@@ -167,6 +168,21 @@ Interface Specification, section 11). Each span runs from the cycle in which
 the job's frame is queued to the acceptance of its status beat. The source
 gaps and sink stalls are switched off while the spans are measured, so the
 span of a frame decoded alone depends on the design only.
+
+A second part of ``test_access_timing`` checks every access against the bound
+on its own, with a source gap of 30% and a sink stall of 60%. Jobs on one frame
+are queued in groups of five. The first job of a group decodes without host
+accesses, and each of the other four meets exactly one edge table access (a
+read of an entry in use, a write of a free entry, a refused write or a read
+outside the profile) or one write and read presented together, which count as
+two. The access of the second job starts with its decode, while the result
+before it is still leaving, and the others start at a random point up to 90% of
+the first job's decode time. The testbench takes the start and end of every
+decode from ``kvr_sched``, because the span at the ports also holds stream
+stalls. It checks that each access ends inside its decode and that the decode
+takes at most one cycle per access longer than the first one of its group. At
+least one access must meet a stalled output beat, and at least one decode must
+receive input beats before its access ends.
 
 ``make params``, which the CI runs, builds the top-level testbench at ZMax 32,
 64 and 256, AppWidth 7 and 9 and WeightWidth 4 and 8, each with the other

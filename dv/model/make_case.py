@@ -2648,6 +2648,12 @@ TIMING_ROUNDS = (1, 2, 4, 8, 16, 48)
 WEIGHT_CAP = 16
 WEIGHT_REACH = 7
 
+# Source gap and sink stall percentages while single accesses are timed
+ACCESS_TRAFFIC = (30, 60)
+ACCESS_GROUPS = 4
+ACCESS_PER_GROUP = 5
+ACCESS_LATEST = 90
+
 
 def edge_accesses(case, rng, in_use, spare, count):
     """Random edge table accesses, returns how many reach the table."""
@@ -2675,6 +2681,59 @@ def edge_accesses(case, rng, in_use, spare, count):
             case.wrrd(edge_addr(e), word, edge_addr(int(rng.choice(written))))
             made += 2
     return made
+
+
+def single_access(case, rng, kind, in_use, spare):
+    """One edge table access, or a same-cycle pair, returns how many."""
+    e = int(rng.choice(in_use))
+    f = int(rng.choice(spare))
+    word = int(rng.integers(1 << 32))
+    if kind == 0:
+        case.rd(edge_addr(e))
+        return 1
+    if kind == 1:
+        case.wr(edge_addr(f), word, OKAY)
+        return 1
+    if kind == 2:
+        case.wr(edge_addr(e), word, SLVERR)
+        return 1
+    if kind == 3:
+        loaded = sorted(set(case.edges) - set(in_use))
+        case.rd(edge_addr(int(rng.choice(loaded))))
+        return 1
+    case.wrrd(edge_addr(f), word, edge_addr(e))
+    return 2
+
+
+def timed_accesses(case, rng, frame, in_use, spare):
+    """Decodes with one access each under traffic, against a quiet one."""
+    gap, stall = ACCESS_TRAFFIC
+    case.emit(f'traffic {gap} {stall}')
+    kind = 0
+    for _ in range(ACCESS_GROUPS):
+        jobs = [case.submit(0, TIMING_CAP, False, resp=OKAY)
+                for _ in range(ACCESS_PER_GROUP)]
+        case.attach(jobs, [frame] * len(jobs))
+        numbers = [case.jobs.index(job) for job in jobs]
+        for job in jobs:
+            case.queue_job(job)
+        reference = numbers[0]
+
+        # The first access of a group comes as its decode starts, while the
+        # result of the decode before it is still leaving
+        for position, number in enumerate(numbers[1:]):
+            percent = 0
+            if position != 0:
+                percent = int(rng.integers(1, ACCESS_LATEST + 1))
+            case.emit(f'decwait {number} {percent} {reference}')
+            made = single_access(case, rng, kind % 5, in_use, spare)
+            case.emit(f'decaccess {number} {made}')
+            kind += 1
+        for number in numbers[1:]:
+            case.emit(f'decwithin {number} {reference}')
+        case.drain()
+    case.emit('dectraffic')
+    case.emit('traffic')
 
 
 @test
@@ -2728,6 +2787,9 @@ def test_access_timing(args, rng):
             case.drain()
         case.emit(f'within busy{index} quiet{index} {made}')
     case.emit('traffic')
+
+    case.comment('decodes with one edge table access each, under traffic')
+    timed_accesses(case, rng, frame, in_use, spare)
 
     # The first frame is still decoding when the reads and writes end
     case.comment('weights around profile 0 rewritten while it decodes')

@@ -330,6 +330,51 @@ module kvr_tb;
     return 1'b1;
   endfunction
 
+  // Decodes of kvr_sched since the last reset, each from its start to its end
+  typedef struct {
+    longint unsigned start;
+    longint unsigned stop;
+    bit              ended;
+    longint unsigned inputs;
+    longint unsigned accesses;
+  } decode_t;
+
+  decode_t         decodes          [$];
+  longint unsigned output_stalls;
+  longint unsigned input_beats;
+  longint unsigned access_start;
+  longint unsigned access_stalls;
+  bit              access_open;
+  int unsigned     accesses_stalled;
+  int unsigned     accesses_fed;
+
+  initial begin
+    output_stalls    = 0;
+    input_beats      = 0;
+    access_start     = 0;
+    access_stalls    = 0;
+    access_open      = 1'b0;
+    accesses_stalled = 0;
+    accesses_fed     = 0;
+    forever begin
+      @(posedge clk or negedge rst_ni);
+      if (!rst_ni) begin
+        decodes.delete();
+      end else begin
+        if (u_dut.u_sched.dec_end && decodes.size() != 0) begin
+          decodes[$].stop  = kvr_tb_pkg::cycle;
+          decodes[$].ended = 1'b1;
+        end
+        if (u_dut.u_sched.dec_start) begin
+          decodes.push_back('{start: kvr_tb_pkg::cycle, stop: 0, ended: 1'b0,
+                              inputs: input_beats, accesses: 0});
+        end
+        if (m_axis_tvalid && !m_axis_tready) output_stalls++;
+        if (s_axis_tvalid && s_axis_tready) input_beats++;
+      end
+    end
+  end
+
   // ===========================================================================
   // Reset and interrupt watch
   // ===========================================================================
@@ -616,6 +661,104 @@ module kvr_tb;
             kvr_tb_pkg::check_fail(
                 $sformatf("%s: no status beat after stamp %s or %s", where, tokens[1], tokens[2]));
           end
+        end
+      end
+
+      "decwait": begin
+        longint unsigned number;
+        longint unsigned percent;
+        longint unsigned reference_number;
+        longint unsigned target;
+        ok = tokens.size() == 4 && parse_decimal(tokens[1], number)
+            && parse_decimal(tokens[2], percent) && parse_decimal(tokens[3], reference_number)
+            && reference_number < number && percent <= 100;
+        if (ok) begin
+          while (longint'(decodes.size()) <= number) @(posedge clk);
+          ok = decodes[reference_number].ended;
+        end
+        if (ok) begin
+          target = decodes[number].start
+              + (decodes[reference_number].stop - decodes[reference_number].start) * percent / 100;
+          while (kvr_tb_pkg::cycle < target && !decodes[number].ended) @(posedge clk);
+          kvr_tb_pkg::check(!decodes[number].ended, $sformatf(
+                            "%s: decode %0d ended at cycle %0d, before %0d%% of decode %0d",
+                            where,
+                            number,
+                            decodes[number].stop,
+                            percent,
+                            reference_number
+                            ));
+          access_start  = kvr_tb_pkg::cycle;
+          access_stalls = output_stalls;
+          access_open   = 1'b1;
+        end
+      end
+
+      "decaccess": begin
+        longint unsigned number;
+        longint unsigned stalled;
+        longint unsigned fed;
+        ok = tokens.size() == 3 && parse_decimal(tokens[1], number) && parse_decimal(tokens[2], count)
+            && access_open && number < longint'(decodes.size());
+        if (ok) begin
+          stalled = output_stalls - access_stalls;
+          fed = input_beats - decodes[number].inputs;
+          $display("access decode %0d cycles %0d to %0d count %0d output stalls %0d input beats %0d",
+                   number, access_start, kvr_tb_pkg::cycle, count, stalled, fed);
+          kvr_tb_pkg::check(access_start >= decodes[number].start && !decodes[number].ended,
+                            $sformatf(
+                            "%s: accesses from cycle %0d to %0d not inside decode %0d (%0d to %0d)",
+                            where,
+                            access_start,
+                            kvr_tb_pkg::cycle,
+                            number,
+                            decodes[number].start,
+                            decodes[number].stop
+                            ));
+          decodes[number].accesses += count;
+          if (stalled != 0) accesses_stalled++;
+          if (fed != 0) accesses_fed++;
+          access_open = 1'b0;
+        end
+      end
+
+      "decwithin": begin
+        longint unsigned number;
+        longint unsigned reference_number;
+        ok = tokens.size() == 3 && parse_decimal(tokens[1], number)
+            && parse_decimal(tokens[2], reference_number);
+        if (ok) begin
+          while (longint'(decodes.size()) <= number || !decodes[number].ended) @(posedge clk);
+          ok = reference_number < longint'(decodes.size()) && decodes[reference_number].ended
+              && decodes[reference_number].accesses == 0;
+        end
+        if (ok) begin
+          span = decodes[number].stop - decodes[number].start;
+          reference = decodes[reference_number].stop - decodes[reference_number].start;
+          count = decodes[number].accesses;
+          $display("decode %0d span %0d decode %0d span %0d accesses %0d", number, span,
+                   reference_number, reference, count);
+          kvr_tb_pkg::check(span <= reference + count, $sformatf(
+                            "%s: decode %0d took %0d cycles with %0d edge table accesses, decode %0d took %0d without",
+                            where,
+                            number,
+                            span,
+                            count,
+                            reference_number,
+                            reference
+                            ));
+        end
+      end
+
+      "dectraffic": begin
+        ok = tokens.size() == 1;
+        if (ok) begin
+          kvr_tb_pkg::check(accesses_stalled != 0 && accesses_fed != 0, $sformatf(
+                            "%s: %0d accesses met an output stall and %0d had input beats in their decode, both must be nonzero",
+                            where,
+                            accesses_stalled,
+                            accesses_fed
+                            ));
         end
       end
 
