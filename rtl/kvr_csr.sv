@@ -185,12 +185,6 @@ module kvr_csr
   // Address capture
   // ===========================================================================
 
-  // Gates of registers with a reset open while reset is asserted, so that a
-  // simulation that starts in reset still applies it.
-  logic in_reset;
-
-  assign in_reset = !rst_ni;
-
   logic                              aw_fire;
   logic                              w_fire;
   logic                              ar_fire;
@@ -627,14 +621,14 @@ module kvr_csr
   kvr_icg u_edge_icg (
       .clk_i    (clk_i),
       .en_i     (edge_start),
-      .test_en_i(in_reset),
+      .test_en_i(1'b0),
       .clk_o    (edge_clk)
   );
 
   kvr_icg u_wt_icg (
       .clk_i    (clk_i),
       .en_i     (wt_start),
-      .test_en_i(in_reset),
+      .test_en_i(1'b0),
       .clk_o    (wt_clk)
   );
 
@@ -717,7 +711,7 @@ module kvr_csr
       kvr_icg u_icg (
           .clk_i    (clk_i),
           .en_i     (prof_write && field_write),
-          .test_en_i(in_reset),
+          .test_en_i(1'b0),
           .clk_o    (field_clk[f])
       );
     end
@@ -904,7 +898,7 @@ module kvr_csr
     kvr_icg u_icg (
         .clk_i    (clk_i),
         .en_i     (counters_clear || cnt_inc[i]),
-        .test_en_i(in_reset),
+        .test_en_i(1'b0),
         .clk_o    (cnt_clk)
     );
 

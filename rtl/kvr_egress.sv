@@ -518,7 +518,7 @@ module kvr_egress
   kvr_icg u_retire_icg (
       .clk_i    (clk_i),
       .en_i     ((state_q == StAck) && status_fire),
-      .test_en_i(!rst_ni),
+      .test_en_i(1'b0),
       .clk_o    (retire_clk)
   );
 

@@ -106,7 +106,7 @@ module kvr_gate_xcheck;
   logic        read_done;
 
   initial begin
-    rst_ni         = 1'b0;
+    rst_ni         = 1'b1;
     released       = 1'b0;
     read_done      = 1'b0;
     s_axil_awaddr  = 'x;
@@ -123,6 +123,9 @@ module kvr_gate_xcheck;
     s_axis_tlast   = 'x;
     m_axis_tready  = 1'b1;
 
+    // Reset starts high and falls at 1 ns, because a reset that starts low
+    // has no edge and the asynchronous reset would never fire
+    #1 rst_ni = 1'b0;
     repeat (ResetCycles) @(negedge clk);
     rst_ni   = 1'b1;
     released = 1'b1;

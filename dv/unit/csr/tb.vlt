@@ -14,3 +14,6 @@ lint_off -rule BLKSEQ -file "*tb_kvr_csr.sv"
 lint_off -rule UNUSEDSIGNAL -file "*tb_kvr_csr.sv"
 // The testbench reset is both a clocked input of the stand-ins and the reset
 lint_off -rule SYNCASYNCNET -file "*tb_kvr_csr.sv"
+
+// The clock starts from its declaration value, so it has no edge at time zero
+lint_off -rule PROCASSINIT -file "*tb_kvr_csr.sv"

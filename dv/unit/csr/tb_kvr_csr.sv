@@ -26,7 +26,7 @@ module tb_kvr_csr;
   // Clock, reset and device under test
   // ===========================================================================
 
-  logic                     clk;
+  logic                     clk = 1'b0;
   logic                     rst_n;
   kvr_axil_req_t            axil_req;
   kvr_axil_rsp_t            axil_rsp;
@@ -43,10 +43,9 @@ module tb_kvr_csr;
   logic               [2:0] busy;
   logic                     irq;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  // The clock starts low without an edge, so no falling-edge process runs at
+  // time zero while the reset is still high
+  always #5 clk = ~clk;
 
   kvr_csr #(
       .Cfg            (Cfg),
@@ -1369,7 +1368,7 @@ module tb_kvr_csr;
     retire_drive   = '0;
     busy           = 3'b000;
     axil_req       = '0;
-    rst_n          = 1'b0;
+    rst_n          = 1'b1;
     model_reset();
     for (int e = 0; e < NumEdges; e++) begin
       edge_ram[e]   = '0;
@@ -1380,6 +1379,10 @@ module tb_kvr_csr;
       end
     end
     model_ram_writes = 0;
+
+    // Reset starts high and falls at 1 ns, because a reset that starts low
+    // has no edge and the asynchronous reset would never fire
+    #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 

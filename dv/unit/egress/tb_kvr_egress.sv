@@ -19,7 +19,7 @@ module tb_kvr_egress;
   // Clock, reset and device under test
   // ===========================================================================
 
-  logic                clk;
+  logic                clk = 1'b0;
   logic                rst_n;
   logic                fin_valid;
   kvr_fin_job_t        fin_job;
@@ -36,10 +36,9 @@ module tb_kvr_egress;
   kvr_retire_t         retire;
   logic                busy;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  // The clock starts low without an edge, so no falling-edge process runs at
+  // time zero while the reset is still high
+  always #5 clk = ~clk;
 
   kvr_egress #(
       .Cfg      (Cfg),
@@ -480,7 +479,11 @@ module tb_kvr_egress;
     fin_job        = '0;
     rd_edge        = '0;
     chan_pending   = '{default: 0};
-    rst_n          = 1'b0;
+    rst_n          = 1'b1;
+
+    // Reset starts high and falls at 1 ns, because a reset that starts low
+    // has no edge and the asynchronous reset would never fire
+    #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n         = 1'b1;
 

@@ -24,7 +24,7 @@ module tb_kvr_ingest;
   // Clock, reset and device under test
   // ===========================================================================
 
-  logic                clk;
+  logic                clk = 1'b0;
   logic                rst_n;
   logic         [63:0] s_tdata;
   logic                s_tvalid;
@@ -44,10 +44,9 @@ module tb_kvr_ingest;
   kvr_llr_col_t        chan_data;
   logic                busy;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  // The clock starts low without an edge, so no falling-edge process runs at
+  // time zero while the reset is still high
+  always #5 clk = ~clk;
 
   kvr_ingest #(
       .Cfg      (Cfg),
@@ -459,7 +458,11 @@ module tb_kvr_ingest;
     slot_held           = '{default: 1'b0};
     hold_job_for_source = 1'b0;
     clear_drivers();
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+
+    // Reset starts high and falls at 1 ns, because a reset that starts low
+    // has no edge and the asynchronous reset would never fire
+    #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);

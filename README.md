@@ -225,10 +225,6 @@ hang.
 - The coverage figures count as a branch every coverage point on a line that
   holds more than one, which is looser than a count of decisions, so the 90%
   gate of `make coverage` is easy to meet.
-- The clock gates of reset registers in `kvr_csr` and `kvr_egress` drive the
-  gate's test enable from the inverted reset, so that the registers see a
-  clock in reset. Scan insertion would have to combine it with the real scan
-  enable.
 - The record memories at ZMax 128 use 12 and 3 of the 32 rows of their 109
   `fakeregfile_32x46` macros. No macro of the platform with a read and a
   write port is smaller per bit of width (the Kinvara-LDPC Architecture,
