@@ -209,4 +209,13 @@ package kvr_pkg;
   localparam int unsigned IrqProfileErr   = 4;
   localparam int unsigned IrqBits         = 5;
 
+  // Status counters in register order
+  localparam int unsigned NumCounters  = 6;
+  localparam int unsigned CntDone      = 0;
+  localparam int unsigned CntConv      = 1;
+  localparam int unsigned CntWrRefuse  = 2;
+  localparam int unsigned CntSubRefuse = 3;
+  localparam int unsigned CntLenErr    = 4;
+  localparam int unsigned CntProfErr   = 5;
+
 endpackage

@@ -5,6 +5,11 @@ kvr_cnu.sv
 kvr_cnu_lanes.sv
 kvr_cnu_recode.sv
 kvr_csr.sv
+kvr_csr_bus.sv
+kvr_csr_gated_reg.sv
+kvr_csr_irq.sv
+kvr_csr_prof.sv
+kvr_csr_queue.sv
 kvr_egress.sv
 kvr_icg.sv
 kvr_ingest.sv

@@ -21,7 +21,10 @@ VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-DECLFILENAME -j $(JOBS)
   --x-assign unique --x-initial unique -O2 \
   -I$(ROOT)/rtl --top-module tb_kvr_csr
 
-SOURCES := tb.vlt $(ROOT)/rtl/kvr_pkg.sv $(ROOT)/rtl/kvr_icg.sv $(ROOT)/rtl/kvr_csr.sv tb_kvr_csr.sv
+SOURCES := tb.vlt $(ROOT)/rtl/kvr_pkg.sv $(ROOT)/rtl/kvr_icg.sv \
+  $(addprefix $(ROOT)/rtl/,kvr_csr.sv kvr_csr_bus.sv kvr_csr_gated_reg.sv kvr_csr_irq.sv \
+    kvr_csr_prof.sv kvr_csr_queue.sv) \
+  tb_kvr_csr.sv
 
 .PHONY: test clean
 

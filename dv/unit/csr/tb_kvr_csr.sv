@@ -78,7 +78,7 @@ module tb_kvr_csr;
   // test same-cycle priorities.
   always_comb begin
     retire       = retire_drive;
-    retire.valid = retire_drive.valid || (retire_on_exec && dut.exec_reg_write);
+    retire.valid = retire_drive.valid || (retire_on_exec && dut.u_bus.exec_reg_write);
   end
 
   // ===========================================================================
