@@ -10,18 +10,21 @@ JOBS    ?= $(shell nproc)
 RTL_F   := $(ROOT)/rtl/kvr_top.f
 UNITS   := ram rot wram cnu sched csr ingest egress
 
+BPS_F   := $(ROOT)/rtl/kvr_bps_top.f
+
 # Shipped builds: default (ZMax 128) and layout (ZMax 32)
 LINT_BUILDS := 128 32
 
 .PHONY: ci lint elab test unit-tests model-tests sw-check top-tests \
         perf accuracy params formal coverage synth pnr mutants equivalence \
-        gate-smoke gate-xcheck clean
+        gate-smoke gate-xcheck clean \
+        bps-lint bps-elab bps-test bps-params bps-perf bps-accuracy bps-synth
 
 # =============================================================================
 # CI entry
 # =============================================================================
 
-ci: lint elab test formal coverage mutants params
+ci: lint elab test formal coverage mutants params bps-lint bps-elab bps-test
 
 # =============================================================================
 # Lint
@@ -109,6 +112,28 @@ gate-smoke:
 
 gate-xcheck:
 	$(MAKE) --no-print-directory -C $(ROOT)/dv/gate xcheck BUILD=$(BUILD)/gate PNR=$(BUILD)/pnr
+
+# =============================================================================
+# Kinvara-BPS
+# =============================================================================
+
+bps-lint:
+	@echo "lint: verilator kvr_bps_top"
+	@verilator --lint-only -Wall -F $(BPS_F) $(ROOT)/rtl/kvr_bps_lint.vlt --top-module kvr_bps_top
+	@echo "lint: slang kvr_bps_top"
+	@slang -q -F $(BPS_F) --top kvr_bps_top
+	@echo "lint: clean"
+
+bps-elab:
+	@mkdir -p $(BUILD)/bps-elab
+	KVR_TOP=kvr_bps_top yosys -q -l $(BUILD)/bps-elab/yosys.log -c $(ROOT)/syn/elab.tcl
+	@echo "elab: clean"
+
+bps-test bps-params bps-perf bps-accuracy: bps-%:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/bps $* BUILD=$(BUILD)/bps
+
+bps-synth:
+	$(MAKE) --no-print-directory -C $(ROOT)/syn bps-synth BUILD=$(BUILD)/bps-synth
 
 clean:
 	rm -rf $(BUILD)

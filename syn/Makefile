@@ -25,7 +25,7 @@ ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
-.PHONY: synth synth-flat synth-units report pnr pnr-report check-flow
+.PHONY: synth synth-flat synth-units report pnr pnr-report check-flow bps-synth
 
 # One flow run at a time, for memory
 .NOTPARALLEL:
@@ -66,3 +66,20 @@ pnr: synth-flat
 
 pnr-report:
 	$(PYTHON) $(SYN)/report.py layout --reports $(REPORTS) --logs $(LOGS)
+
+# =============================================================================
+# Kinvara-BPS synthesis and timing
+# =============================================================================
+
+BPS_FLOW_DIR := asap7/kvr_bps_top/base
+
+ORFS_BPS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(SYN)/bps_config.mk WORK_HOME=$(BUILD)
+
+bps-synth: check-flow
+	$(ORFS_BPS) synth
+	$(ORFS_BPS) run RUN_SCRIPT=$(SYN)/timing.tcl RUN_LOG_NAME_STEM=1_synth_timing
+	$(ORFS_BPS) WORK_HOME=$(UNITS) SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE) \
+	  $(UNITS)/results/$(BPS_FLOW_DIR)/1_2_yosys.v
+	$(PYTHON) $(SYN)/report.py synth --top kvr_bps_top --reports $(BUILD)/reports/$(BPS_FLOW_DIR) \
+	  --units $(UNITS)/reports/$(BPS_FLOW_DIR)

@@ -12,8 +12,14 @@ foreach macro [glob $lib/fakeram*.lib $lib/fakeregfile*.lib] {
   read_liberty -lib $macro
 }
 
-read_slang -F $root/rtl/kvr_top.f --top kvr_top
-hierarchy -check -top kvr_top
+# One block per run, the decoder unless KVR_TOP names another top
+set top kvr_top
+if {[info exists ::env(KVR_TOP)]} {
+  set top $::env(KVR_TOP)
+}
+
+read_slang -F $root/rtl/$top.f --top $top
+hierarchy -check -top $top
 yosys proc
 opt_clean
 

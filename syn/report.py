@@ -13,10 +13,15 @@ MACRO_PREFIXES = ("fakeram", "fakeregfile")
 CELL_SUFFIX = "_ASAP7_75t_R"
 CORNERS = ("WC", "BC")
 
-# Units in print order, each also holding the modules below it that are no unit
-UNITS = ("kvr_cnu_lanes", "kvr_cnu", "kvr_rot", "kvr_csr", "kvr_ingest", "kvr_egress",
-         "kvr_sched", "kvr_sched_fetch", "kvr_sched_issue", "kvr_sched_wback",
-         "kvr_sched_verdict", "kvr_wram", "kvr_top")
+# Units of each block in print order, each also holding the modules below it
+# that are no unit. The top comes last.
+UNITS = {
+    "kvr_top": ("kvr_cnu_lanes", "kvr_cnu", "kvr_rot", "kvr_csr", "kvr_ingest", "kvr_egress",
+                "kvr_sched", "kvr_sched_fetch", "kvr_sched_issue", "kvr_sched_wback",
+                "kvr_sched_verdict", "kvr_wram", "kvr_top"),
+    "kvr_bps_top": ("kvr_bps_csr", "kvr_bps_ingest", "kvr_bps_metric", "kvr_bps_window",
+                    "kvr_bps_track", "kvr_bps_derot", "kvr_bps_egress", "kvr_bps_top"),
+}
 
 # Slack in picoseconds may differ from the flow's own figure by rounding
 SLACK_TOLERANCE = 0.1
@@ -89,22 +94,22 @@ def split(cells):
 
 
 # Hierarchical module names carry the instance path after the module name
-def unit_split(modules):
+def unit_split(modules, units_of_block):
     kinds = {}
     for name in modules:
         kind, _, path = name.partition("$")
         kinds[path or kind] = kind
-    for unit in UNITS:
+    for unit in units_of_block:
         count = list(kinds.values()).count(unit)
         if count != 1:
             fail(f"{count} modules of unit {unit} in the hierarchical run, expected one")
 
-    units = {unit: {} for unit in UNITS}
+    units = {unit: {} for unit in units_of_block}
     for name, module in modules.items():
         kind, _, path = name.partition("$")
         parts = (path or kind).split(".")
         owners = [kinds.get(".".join(parts[:n])) for n in range(len(parts), 0, -1)]
-        owner = next((kind for kind in owners if kind in UNITS), None)
+        owner = next((kind for kind in owners if kind in units_of_block), None)
         if owner is None:
             fail(f"module {name} lies outside every unit")
         for cell, (count, area) in module["cells"].items():
@@ -215,7 +220,8 @@ def synth_summary(args):
 
     row("standard cells", cells)
     row("standard cell area (um2)", area)
-    row("cells per lane", cells / args.zmax)
+    if args.zmax:
+        row("cells per lane", cells / args.zmax)
     row("macros", macro_count)
     for name in sorted(macros):
         row(f"  {name}", macros[name][0])
@@ -230,12 +236,13 @@ def synth_summary(args):
         print("no failing setup path")
 
     if args.units:
-        units = unit_split(statistics(args.units / "synth_stat.txt"))
+        units_of_block = UNITS[args.top]
+        units = unit_split(statistics(args.units / "synth_stat.txt"), units_of_block)
         print(f"\n{'hierarchical run':<32}{'cells':>16}{'area (um2)':>12}{'macros':>8}")
         totals = [0, 0.0, 0]
-        for unit in UNITS:
+        for unit in units_of_block:
             unit_cells, unit_area, unit_macros, _ = split(units[unit])
-            label = "kvr_top own logic" if unit == "kvr_top" else unit
+            label = f"{unit} own logic" if unit == args.top else unit
             print(f"  {label:<30}{unit_cells:>16}{unit_area:>12.1f}{unit_macros:>8}")
             totals = [totals[0] + unit_cells, totals[1] + unit_area, totals[2] + unit_macros]
         print(f"  {'total':<30}{totals[0]:>16}{totals[1]:>12.1f}{totals[2]:>8}")
@@ -279,7 +286,8 @@ def main():
     synth = commands.add_parser("synth")
     synth.add_argument("--reports", required=True, type=Path)
     synth.add_argument("--units", type=Path)
-    synth.add_argument("--zmax", required=True, type=int)
+    synth.add_argument("--top", default="kvr_top", choices=sorted(UNITS))
+    synth.add_argument("--zmax", type=int, help="decoder ZMax, for the cells per lane")
     layout = commands.add_parser("layout")
     layout.add_argument("--reports", required=True, type=Path)
     layout.add_argument("--logs", required=True, type=Path)
