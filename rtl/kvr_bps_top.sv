@@ -60,7 +60,7 @@ module kvr_bps_top
   kvr_bps_in_stat_t  in_stat;
   kvr_bps_check_t    check;
   kvr_bps_slot_t     slot;
-  kvr_bps_dist_t     dist;
+  kvr_bps_dist_t     dist_beat;
   kvr_bps_est_t      est;
   kvr_bps_phase_t    phase;
   kvr_bps_beat_t     beat;
@@ -145,7 +145,7 @@ module kvr_bps_top
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .slot_i(slot),
-      .dist_o(dist)
+      .dist_o(dist_beat)
   );
 
   kvr_bps_window #(
@@ -155,7 +155,7 @@ module kvr_bps_top
   ) u_window (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .dist_i(dist),
+      .dist_i(dist_beat),
       .est_o (est)
   );
 
