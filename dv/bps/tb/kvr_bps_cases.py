@@ -1,0 +1,574 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# kvr_bps_cases.py : generator of the Kinvara-BPS top-level cases
+# -----------------------------------------------------------------------------
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(os.path.dirname(HERE), 'model'))
+
+import kvr_bps_model as km  # noqa: E402
+from kvr_bps_case import (CAP, COUNTER_REGS, CTRL, DROPPED_EVENTS, EVENT,  # noqa: E402
+                          EVENT_FILL, FRAMING_BIT, HALF_WINDOW, ID, IRQ_ENABLE,
+                          JUMP_THRESHOLD, MAPPED, OKAY, OVERFLOW_BIT, PILOT_PERIOD,
+                          PILOT_SEED, SLIP_BIT, SLVERR, STATUS, Case, beats_of)
+from kvr_bps_channel import make_bursts  # noqa: E402
+from kvr_bps_float import float_bps  # noqa: E402
+from kvr_bps_model import BpsConfig  # noqa: E402
+
+CASES = {}
+
+# Es/N0 where the block makes a few errors in a thousand symbols
+SNR_LOW   = 21.0
+SNR_CLEAN = 30.0
+
+
+def case(function):
+    CASES[function.__name__] = function
+    return function
+
+
+def decided(beats):
+    return np.array([km.tuser_fields(b.tuser)['levels'] for b in beats])
+
+
+def channel(args, rng, length, bursts=1, **options):
+    options.setdefault('sample_width', args.cfg.sample_width)
+    return make_bursts(int(rng.integers(1 << 30)), bursts, length, **options)
+
+
+def set_regs(c, half_window=None, period=None, seed=None, jump=None):
+    if half_window is not None:
+        c.write(HALF_WINDOW, half_window)
+    if period is not None:
+        c.write(PILOT_PERIOD, period)
+    if seed is not None:
+        c.write(PILOT_SEED, seed)
+    if jump is not None:
+        c.write(JUMP_THRESHOLD, jump)
+
+
+def clear_counters(c):
+    c.drain()
+    c.write(CTRL, 1)
+
+
+def require(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+# =============================================================================
+# Arithmetic and estimation
+# =============================================================================
+
+@case
+def worked_example(args, rng):
+    c = Case(args.cfg, 'constant carrier phase of +pi/16 and -pi/16 on the corner (56, 56)')
+    s = 1 << (args.cfg.sample_width - 8)
+    set_regs(c, half_window=min(15, args.cfg.max_half_window), period=1000, seed=0x00040004)
+    for symbol, phase in (((44 * s, 66 * s), 4), ((66 * s, 44 * s), -4)):
+        beats = beats_of([symbol * 2] * 40)
+        result = c.send(beats)
+        last = result.beats[-40:]
+        if s == 1 and args.cfg.phases == 32:
+            require(all(b.tdata == km.pack_components((56, 56, 56, 56)) for b in last),
+                    'derotated corner is not (56, 56)')
+        fields = [km.tuser_fields(b.tuser) for b in last]
+        require(all(f['levels'] == [7, 7, 7, 7] for f in fields), 'decisions are not 7')
+        expected = phase % 128
+        if args.cfg.phases == 32:
+            require(all(f['phase_x'] == expected and f['phase_y'] == expected for f in fields),
+                    'phase index differs from the worked example')
+    c.check_counters()
+    return c
+
+
+@case
+def constant_phase(args, rng):
+    c = Case(args.cfg, 'noiseless constant phases of both signs against the floating-point model')
+    set_regs(c, half_window=7, period=32)
+    for radians in (np.pi / 16, -np.pi / 16, 0.35, -0.35, 0.7, -0.7, 2.0, -2.9):
+        ch = channel(args, rng, 150, period=32, start_phase=radians)
+        result = c.send(beats_of(ch.containers[0]))
+        levels = decided(result.beats[-150:])
+        require(np.array_equal(levels, ch.sent[0]), f'model decisions wrong at {radians}')
+        for pol in range(2):
+            scale = 1 << (args.cfg.sample_width - 8)
+            floats = float_bps(ch.received[0, pol], args.cfg.phases, 7, 32,
+                               (1, 0x7FFF)[pol], scale=scale)[0]
+            require(np.array_equal(floats, ch.sent[0, :, 2 * pol:2 * pol + 2]),
+                    f'floating-point decisions wrong at {radians}')
+    c.check_counters()
+    c.check_status()
+    return c
+
+
+@case
+def xy_phase(args, rng):
+    c = Case(args.cfg, 'large fixed phase between X and Y')
+    set_regs(c, half_window=10)
+    for offset in (0.6, -1.1, 2.4):
+        ch = channel(args, rng, 300, period=32, xy_phase=offset, snr_db=SNR_CLEAN,
+                     linewidth_time=2e-5)
+        result = c.send(beats_of(ch.containers[0]))
+        levels = decided(result.beats[-300:])
+        require(np.mean(levels != ch.sent[0]) < 0.01, f'model fails at X-to-Y phase {offset}')
+    c.check_counters()
+    return c
+
+
+@case
+def short_bursts(args, rng):
+    c = Case(args.cfg, 'back-to-back bursts of 1, N, N + 1 and 2N + 2 symbols')
+    for n in (2, min(15, args.cfg.max_half_window), 1):
+        set_regs(c, half_window=n, period=5)
+        beats = []
+        for length in (1, n, n + 1, 2 * n + 2, 1, 2 * n + 2, n):
+            ch = channel(args, rng, length, period=5, snr_db=SNR_LOW)
+            beats += beats_of(ch.containers[0])
+        c.send(beats)
+        c.check_counters()
+    return c
+
+
+@case
+def half_window_limits(args, rng):
+    c = Case(args.cfg, 'N = 1 and N = N_max, and limits of written values')
+    nmax = args.cfg.max_half_window
+    for written, stored in ((0, 1), (40, nmax), (63, nmax), (nmax, nmax), (1, 1)):
+        c.write(HALF_WINDOW, written)
+        c.read(HALF_WINDOW, stored)
+        require(km.limit_half_window(args.cfg, written) == stored, 'limit')
+        ch = channel(args, rng, 3 * stored + 20, period=16, snr_db=SNR_LOW,
+                     linewidth_time=1e-4)
+        c.send(beats_of(ch.containers[0]))
+    c.check_counters()
+    return c
+
+
+@case
+def full_scale_noise(args, rng):
+    c = Case(args.cfg, 'full-scale noise at N_max, every distance saturated')
+    set_regs(c, half_window=args.cfg.max_half_window, period=8)
+    low, high = -(1 << 15), 1 << 15
+    for _ in range(2):
+        containers = rng.integers(low, high, size=(3 * args.cfg.max_half_window + 9, 4))
+        c.send(beats_of(containers))
+    c.check_counters()
+    return c
+
+
+# =============================================================================
+# Framing and bursts
+# =============================================================================
+
+@case
+def start_after_gap(args, rng):
+    c = Case(args.cfg, 'N = 1, burst closed by a start mark after a long input gap')
+    set_regs(c, half_window=1, period=4)
+    ch = channel(args, rng, 20, 2, period=4, snr_db=SNR_LOW)
+    first = beats_of(ch.containers[0], last=False)
+    c.send(first)
+    c.line('outwait 19')
+    c.line('wait 600')
+    c.line('outcount 19 19')
+    c.send(beats_of(ch.containers[1]))
+    require(c.result.beats[19].tlast, 'first burst did not end with tlast')
+    c.check_counters()
+    c.check_status()
+    return c
+
+
+@case
+def framing_errors(args, rng):
+    c = Case(args.cfg, 'start mark inside a burst and a beat outside a burst')
+    set_regs(c, half_window=3, period=6)
+    c.write(IRQ_ENABLE, FRAMING_BIT)
+    c.line('irq 0')
+    ch = channel(args, rng, 30, 6, period=6, snr_db=SNR_LOW)
+    c.send(beats_of(ch.containers[0], last=False)[:17])
+    c.send(beats_of(ch.containers[1]))
+    c.check_counters()
+    c.check_status()
+    c.write(STATUS, FRAMING_BIT)
+    c.check_status()
+    c.send(beats_of(ch.containers[2], start=False))
+    c.send(beats_of(ch.containers[3], start=False, last=False)[:9])
+    c.send(beats_of(ch.containers[4][:1]))
+    c.send(beats_of(ch.containers[5][:1], start=False))
+    c.check_counters()
+    c.check_status()
+    require(c.result.counters['FRAMING_ERRORS'] == 5, 'framing count')
+    return c
+
+
+@case
+def one_symbol_bursts(args, rng):
+    c = Case(args.cfg, 'bursts that carry both marks on one beat')
+    set_regs(c, half_window=4, period=1)
+    ch = channel(args, rng, 1, 12, period=1, snr_db=SNR_LOW)
+    for index in range(12):
+        c.send(beats_of(ch.containers[index]))
+    c.check_counters()
+    return c
+
+
+# =============================================================================
+# Pilots, slips and jumps
+# =============================================================================
+
+def slip_burst(args, rng, c, period, intervals, steps, start_phase):
+    """One burst with quarter-turn steps, checked for detection and correction."""
+    length = period * intervals + 1
+    ch = channel(args, rng, length, period=period, steps=steps, start_phase=start_phase,
+                 snr_db=SNR_CLEAN)
+    result = c.send(beats_of(ch.containers[0]))
+    beats = result.beats[-length:]
+    levels = decided(beats)
+    fields = [km.tuser_fields(b.tuser) for b in beats]
+    for position, pol, radians in steps:
+        closing = (position // period + 1) * period
+        quarters = int(round(radians / (np.pi / 2))) % 4
+        for p in ((0, 1) if pol == 2 else (pol,)):
+            later = [s[0] for s in steps if s[0] > position and s[1] in (p, 2)]
+            end = min(later + [length])
+            require(fields[closing][f'slip_{"xy"[p]}'] == 1, f'step at {position} not detected')
+            require(np.array_equal(levels[closing:end, 2 * p:2 * p + 2],
+                                   ch.sent[0, closing:end, 2 * p:2 * p + 2]),
+                    f'step at {position} not corrected')
+        require(quarters != 0, 'step is not a quarter turn')
+    require(len(result.events) >= len(steps), 'slips missing')
+    return result
+
+
+@case
+def quarter_slips(args, rng):
+    c = Case(args.cfg, 'one quarter-turn step per pilot interval, detected at the closing pilot')
+    set_regs(c, half_window=6, period=32)
+    c.write(IRQ_ENABLE, SLIP_BIT)
+    c.line('irq 0')
+    steps = [(40, 0, np.pi / 2), (75, 1, -np.pi / 2), (110, 2, np.pi), (150, 0, -np.pi / 2),
+             (170, 1, np.pi / 2)]
+    slip_burst(args, rng, c, 32, 6, steps, 0.2)
+    c.drain()
+    c.line('irqwait 1 4')
+    c.check_counters()
+    c.check_status()
+    c.check_events()
+    c.write(STATUS, SLIP_BIT)
+    c.line('irqwait 0 4')
+    c.check_status()
+    return c
+
+
+@case
+def eighth_steps(args, rng):
+    c = Case(args.cfg, 'steps of close to an eighth of a turn set jump flags')
+    set_regs(c, half_window=4, period=0, jump=args.cfg.phases // 4)
+    positions = (30, 90, 150)
+    steps = [(30, 2, np.pi / 4 - 0.03), (90, 0, -(np.pi / 4 - 0.03)), (150, 1, np.pi / 4 - 0.05)]
+    ch = channel(args, rng, 200, period=0, steps=steps, start_phase=0.1, snr_db=SNR_CLEAN)
+    result = c.send(beats_of(ch.containers[0]))
+    fields = [km.tuser_fields(b.tuser) for b in result.beats]
+    for position, pol, _ in steps:
+        for p in ((0, 1) if pol == 2 else (pol,)):
+            window = fields[position - 5:position + 6]
+            require(any(f[f'jump_{"xy"[p]}'] for f in window), f'no jump flag at {position}')
+    quiet = [f for k, f in enumerate(fields) if all(abs(k - p) > 8 for p in positions)]
+    require(not any(f['jump_x'] or f['jump_y'] for f in quiet), 'jump flag without a step')
+
+    # Lower threshold, then none
+    set_regs(c, jump=2)
+    ch = channel(args, rng, 120, period=0, snr_db=SNR_LOW, linewidth_time=1e-3)
+    c.send(beats_of(ch.containers[0]))
+    set_regs(c, jump=0)
+    c.send(beats_of(ch.containers[0]))
+    require(not any(km.tuser_fields(b.tuser)['jump_x'] for b in c.result.beats[-120:]),
+            'jump flag with J = 0')
+    c.check_counters()
+    return c
+
+
+@case
+def pilot_periods(args, rng):
+    c = Case(args.cfg, 'K = 0, 1, 2 and large, and seed fields of 0')
+    for period, seed in ((0, 0x7FFF0001), (1, 0x12345678), (2, 0x00000000), (1000, 0x7FFF0000),
+                         (65535, 0x00017FFF)):
+        set_regs(c, half_window=5, period=period, seed=seed)
+        c.read(PILOT_SEED, seed & 0x7FFF7FFF)
+        ch = channel(args, rng, 140, period=period, seed_x=seed & 0x7FFF,
+                     seed_y=(seed >> 16) & 0x7FFF, snr_db=SNR_CLEAN, start_phase=1.0)
+        result = c.send(beats_of(ch.containers[0]))
+        levels = decided(result.beats[-140:])
+        require(np.mean(levels != ch.sent[0]) < 0.01 or period == 0, f'model fails at K {period}')
+    c.check_counters()
+    return c
+
+
+@case
+def event_overflow(args, rng):
+    c = Case(args.cfg, 'more slips than the event FIFO holds')
+    set_regs(c, half_window=4, period=16)
+    c.write(IRQ_ENABLE, OVERFLOW_BIT)
+    c.line('irq 0')
+    steps = [(16 * k + 5, 2 if k % 3 == 0 else k % 2, np.pi / 2 * (1 + k % 3)) for k in range(7)]
+    slip_burst(args, rng, c, 16, 8, steps, -0.3)
+    c.drain()
+    require(len(c.result.events) > args.cfg.event_depth, 'too few events to overflow')
+    c.line('irqwait 1 4')
+    c.check_counters()
+    c.check_status()
+    c.check_events()
+    c.read(DROPPED_EVENTS, c.counter('DROPPED_EVENTS'))
+    c.write(STATUS, OVERFLOW_BIT | SLIP_BIT)
+    c.line('irqwait 0 4')
+    c.check_status()
+    clear_counters(c)
+    c.check_counters()
+    return c
+
+
+@case
+def index_saturation(args, rng):
+    c = Case(args.cfg, 'slip at a pilot past symbol 65,535')
+    set_regs(c, half_window=3, period=32800)
+    steps = [(65590, 0, np.pi / 2)]
+    length = 65610
+    ch = channel(args, rng, length, period=32800, steps=steps, start_phase=0.3, snr_db=SNR_CLEAN)
+    result = c.send(beats_of(ch.containers[0]))
+    require([(e.pol, e.quarters, e.index) for e in result.events] == [(0, 1, 65535)],
+            'event of the late pilot')
+    c.check_counters()
+    c.check_events()
+    return c
+
+
+# =============================================================================
+# Registers
+# =============================================================================
+
+@case
+def mid_burst_writes(args, rng):
+    c = Case(args.cfg, 'run-time register writes in an open burst apply to the next burst')
+    set_regs(c, half_window=2, period=16, seed=0x7FFF0001, jump=8)
+    ch = channel(args, rng, 240, 3, period=16, snr_db=SNR_LOW, linewidth_time=1e-4)
+    c.send(beats_of(ch.containers[0]))
+    c.send(beats_of(ch.containers[1], last=False)[:200])
+    c.line('outwait 250')
+    burst_regs = len(c.segment_regs)
+    wider = min(9, args.cfg.max_half_window)
+    set_regs(c, half_window=wider, period=24, seed=0x00020003, jump=3)
+    c.send(beats_of(ch.containers[1], start=False)[200:])
+    require(len(c.segment_regs) == burst_regs, 'write must fall inside the burst')
+    c.send(beats_of(ch.containers[2]))
+    require(c.segment_regs[-1].half_window == wider and c.segment_regs[-2].half_window == 2,
+            'register use')
+    c.check_counters()
+    return c
+
+
+@case
+def access_rules(args, rng):
+    c = Case(args.cfg, 'reset values, access rules and same-cycle requests')
+    cfg = args.cfg
+    for addr in MAPPED:
+        c.read(addr, c.register_value(addr))
+    c.read(JUMP_THRESHOLD, cfg.phases // 4)
+    c.read(HALF_WINDOW, min(15, cfg.max_half_window))
+    c.read(PILOT_SEED, 0x7FFF0001)
+    c.read(CAP, cfg.cap_value())
+
+    # Unmapped and read-only
+    for addr in (0x2C, 0x30, 0x3C, 0x5C, 0x60, 0x80, 0xFC):
+        c.read(addr, 0, resp=SLVERR)
+        c.write(addr, 0xFFFFFFFF, resp=SLVERR)
+    for addr in (ID, CAP, EVENT, EVENT_FILL) + tuple(COUNTER_REGS):
+        c.write(addr, 0xFFFFFFFF, resp=OKAY)
+        c.read(addr, c.register_value(addr))
+    c.read(CTRL, 0)
+    c.read(EVENT, 0)
+    c.write(CTRL, 0)
+    c.read(CTRL, 0)
+
+    # Fields and ignored bits
+    for addr, value in ((PILOT_PERIOD, 0xFFFFFFFF), (PILOT_SEED, 0xFFFFFFFF),
+                        (JUMP_THRESHOLD, 0xFFFFFFC5), (IRQ_ENABLE, 0xFFFFFFFF),
+                        (HALF_WINDOW, 0x00000000), (PILOT_PERIOD, 0x12345)):
+        c.write(addr, value)
+        c.read(addr, c.register_value(addr))
+    c.read(IRQ_ENABLE, 7)
+    c.write(STATUS, 7)
+    c.read(STATUS, 0)
+
+    # Write strobes are ignored
+    c.write(PILOT_SEED, 0x12345678, strobes=0)
+    c.read(PILOT_SEED, 0x12345678)
+    c.write(JUMP_THRESHOLD, 0x0000002A, strobes=0x2)
+    c.read(JUMP_THRESHOLD, 0x2A)
+
+    # Address bits 1 and 0 are ignored
+    c.write(HALF_WINDOW | 3, 5)
+    c.read(HALF_WINDOW | 1, c.register_value(HALF_WINDOW))
+    c.read(ID | 2, km.ID_VALUE)
+    c.write(IRQ_ENABLE | 2, 0)
+    c.read(IRQ_ENABLE, 0)
+
+    # Write and read in the same cycle: the write first
+    c.line(f'wrrd {PILOT_PERIOD:02x} 00000021 0 {PILOT_PERIOD:02x} 00000021 ffffffff 0')
+    c.write(PILOT_PERIOD, 0x21)
+    c.line(f'wrrd {JUMP_THRESHOLD:02x} 00000005 0 {JUMP_THRESHOLD:02x} 00000005 ffffffff 0')
+    c.write(JUMP_THRESHOLD, 5)
+    c.line(f'wrrd 30 00000001 2 {ID:02x} {km.ID_VALUE:08x} ffffffff 0')
+
+    # Counters count and clear
+    ch = channel(args, rng, 40, 2, period=0x21, snr_db=SNR_LOW)
+    c.send(beats_of(ch.containers[0]))
+    c.send(beats_of(ch.containers[1], start=False))
+    c.check_counters()
+    c.check_status()
+    clear_counters(c)
+    c.check_counters()
+    c.write(STATUS, FRAMING_BIT)
+    c.check_status()
+    return c
+
+
+# =============================================================================
+# Reset
+# =============================================================================
+
+@case
+def reset_traffic(args, rng):
+    c = Case(args.cfg, 'reset with outputs in flight, then accesses from the release')
+    set_regs(c, half_window=8, period=16)
+    c.write(IRQ_ENABLE, FRAMING_BIT)
+    ch = channel(args, rng, 200, 4, period=16, snr_db=SNR_LOW)
+    c.send(beats_of(ch.containers[0], start=False))
+    c.send(beats_of(ch.containers[1]))
+    c.line('outwait 260')
+    c.line('irq 1')
+    c.reset(3)
+
+    # Registers and counters read as reset
+    c.line('irq 0')
+    for addr in (HALF_WINDOW, PILOT_PERIOD, IRQ_ENABLE, STATUS) + tuple(COUNTER_REGS):
+        c.read(addr, c.register_value(addr))
+
+    # Stream beat from the release
+    c.reset(2)
+    c.send(beats_of(ch.containers[2]))
+    c.check_counters()
+
+    # AXI4-Lite write from the release
+    c.reset(2)
+    c.write(HALF_WINDOW, 3)
+    c.read(HALF_WINDOW, 3)
+    c.send(beats_of(ch.containers[3]))
+    c.check_counters()
+
+    # Read from the release
+    c.reset(1)
+    c.read(ID, km.ID_VALUE)
+    c.check_counters()
+
+    # Reset with the output held, so the whole window is in flight
+    c.line('sinkhold 400')
+    c.send(beats_of(ch.containers[2]))
+    c.line('wait 200')
+    c.reset(5)
+    c.send(beats_of(ch.containers[0][:50]))
+    c.check_counters()
+    return c
+
+
+# =============================================================================
+# Random traffic
+# =============================================================================
+
+@case
+def random_traffic(args, rng):
+    c = Case(args.cfg, 'random bursts with long output stalls')
+    set_regs(c, half_window=int(rng.integers(1, args.cfg.max_half_window + 1)),
+             period=int(rng.integers(0, 40)), seed=int(rng.integers(1 << 31)),
+             jump=int(rng.integers(0, args.cfg.phases // 2)))
+    for round_number in range(6):
+        lengths = rng.integers(1, 300, size=4)
+        for length in lengths:
+            ch = channel(args, rng, int(length), period=c.regs.period,
+                         snr_db=float(rng.uniform(18, 30)), seed_x=c.regs.seed_x,
+                         seed_y=c.regs.seed_y, linewidth_time=1e-4)
+            start = bool(rng.random() > 0.05)
+            last = bool(rng.random() > 0.1)
+            c.send(beats_of(ch.containers[0], start=start, last=last))
+        c.line(f'sinkhold {int(rng.integers(1000, 4000))}')
+        if round_number % 2:
+            c.drain()
+            set_regs(c, half_window=int(rng.integers(1, args.cfg.max_half_window + 1)),
+                     period=int(rng.integers(0, 40)))
+    c.send(beats_of(np.zeros((1, 4)), start=True, last=True))
+    c.check_counters()
+    c.check_status()
+    c.check_events()
+    return c
+
+
+# =============================================================================
+# Performance
+# =============================================================================
+
+def perf_case(args, rng, bursts=6):
+    c = Case(args.cfg, 'back-to-back bursts of 4,096 symbols, N = 15 and K = 32')
+    set_regs(c, half_window=15, period=32)
+    c.line('traffic 0 0')
+    ch = channel(args, rng, 4096, bursts, period=32, snr_db=25.0, linewidth_time=2e-5)
+    c.line('mark perf')
+    beats = []
+    for index in range(bursts):
+        beats += beats_of(ch.containers[index])
+    c.send(beats)
+    c.check_counters()
+    return c
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+def config_of(args):
+    return BpsConfig(phases=args.phases, per_cycle=args.per_cycle,
+                     sample_width=args.sample_width, dist_width=args.dist_width,
+                     max_half_window=args.max_half_window)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description='Write Kinvara-BPS case scripts.')
+    parser.add_argument('name', help="case name, or 'list'")
+    parser.add_argument('folder', nargs='?')
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--phases', type=int, default=32)
+    parser.add_argument('--per-cycle', type=int, default=8)
+    parser.add_argument('--sample-width', type=int, default=8)
+    parser.add_argument('--dist-width', type=int, default=6)
+    parser.add_argument('--max-half-window', type=int, default=31)
+    args = parser.parse_args(argv)
+    if args.name == 'list':
+        print('\n'.join(CASES))
+        return 0
+    args.cfg = config_of(args)
+    rng = np.random.default_rng(args.seed * 7919 + 13)
+    maker = perf_case if args.name == 'perf' else CASES.get(args.name)
+    if maker is None or args.folder is None:
+        parser.error(f'unknown case {args.name} or no folder')
+    maker(args, rng).write_file(args.folder)
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())

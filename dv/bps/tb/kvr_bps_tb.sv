@@ -1,0 +1,631 @@
+// -----------------------------------------------------------------------------
+// kvr_bps_tb.sv : Kinvara-BPS testbench and case script interpreter
+// -----------------------------------------------------------------------------
+
+module kvr_bps_tb;
+
+  import kvr_bps_pkg::*;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  localparam kvr_bps_cfg_t TbCfg = KvrBpsDefaultCfg;
+
+  localparam int unsigned HalfPeriod   = 5;
+  localparam int unsigned InitialReset = 4;
+  localparam int unsigned MaxFailures  = 50;
+  localparam int unsigned QuietCycles  = 200;
+  localparam int unsigned PollLimit    = 2000;
+  localparam int unsigned InWidth      = StreamWidth + InUserWidth;
+  localparam int unsigned OutWidth     = StreamWidth + OutUserWidth + 1;
+  localparam int unsigned KeepWidth    = OutWidth / 8;
+
+  // ===========================================================================
+  // Clock, reset and port signals
+  // ===========================================================================
+
+  logic                      clk;
+  logic                      rst_ni;
+
+  logic [  AxiAddrWidth-1:0] s_axil_awaddr;
+  logic                      s_axil_awvalid;
+  logic                      s_axil_awready;
+  logic [  AxiDataWidth-1:0] s_axil_wdata;
+  logic [AxiDataWidth/8-1:0] s_axil_wstrb;
+  logic                      s_axil_wvalid;
+  logic                      s_axil_wready;
+  logic [               1:0] s_axil_bresp;
+  logic                      s_axil_bvalid;
+  logic                      s_axil_bready;
+  logic [  AxiAddrWidth-1:0] s_axil_araddr;
+  logic                      s_axil_arvalid;
+  logic                      s_axil_arready;
+  logic [  AxiDataWidth-1:0] s_axil_rdata;
+  logic [               1:0] s_axil_rresp;
+  logic                      s_axil_rvalid;
+  logic                      s_axil_rready;
+
+  logic [   StreamWidth-1:0] s_axis_tdata;
+  logic [   InUserWidth-1:0] s_axis_tuser;
+  logic                      s_axis_tvalid;
+  logic                      s_axis_tready;
+  logic                      s_axis_tlast;
+
+  logic [   StreamWidth-1:0] m_axis_tdata;
+  logic [  OutUserWidth-1:0] m_axis_tuser;
+  logic                      m_axis_tvalid;
+  logic                      m_axis_tready;
+  logic                      m_axis_tlast;
+
+  logic                      irq;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HalfPeriod) clk = ~clk;
+  end
+
+  initial forever @(posedge clk) kvr_tb_pkg::cycle++;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  kvr_bps_top #(
+      .Cfg(TbCfg)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tlast  (s_axis_tlast),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tuser  (m_axis_tuser),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .irq_o         (irq)
+  );
+
+  kvr_bps_tb_checks #(
+      .SlotCycles(slot_cycles(TbCfg))
+  ) u_checks (
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_rready (s_axil_rready),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tlast  (s_axis_tlast),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tuser  (m_axis_tuser),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .irq_o         (irq)
+  );
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+
+  // The start mark rides above tdata in the source word, and the sink word
+  // holds tdata, tuser and tlast so that a whole beat is compared at once.
+  logic [  InWidth-1:0] source_word;
+  logic [ OutWidth-1:0] sink_word;
+  logic [KeepWidth-1:0] sink_keep;
+
+  assign s_axis_tdata = source_word[StreamWidth-1:0];
+  assign s_axis_tuser = source_word[InWidth-1-:InUserWidth];
+  assign sink_word    = {m_axis_tlast, m_axis_tuser, m_axis_tdata};
+  assign sink_keep    = '1;
+
+  kvr_axil_master #(
+      .AddrWidth(AxiAddrWidth),
+      .DataWidth(AxiDataWidth),
+      .Stream   (1)
+  ) u_axil (
+      .clk_i    (clk),
+      .rst_ni   (rst_ni),
+      .awaddr_o (s_axil_awaddr),
+      .awvalid_o(s_axil_awvalid),
+      .awready_i(s_axil_awready),
+      .wdata_o  (s_axil_wdata),
+      .wstrb_o  (s_axil_wstrb),
+      .wvalid_o (s_axil_wvalid),
+      .wready_i (s_axil_wready),
+      .bresp_i  (s_axil_bresp),
+      .bvalid_i (s_axil_bvalid),
+      .bready_o (s_axil_bready),
+      .araddr_o (s_axil_araddr),
+      .arvalid_o(s_axil_arvalid),
+      .arready_i(s_axil_arready),
+      .rdata_i  (s_axil_rdata),
+      .rresp_i  (s_axil_rresp),
+      .rvalid_i (s_axil_rvalid),
+      .rready_o (s_axil_rready)
+  );
+
+  kvr_axis_source #(
+      .DataWidth(InWidth),
+      .Stream   (2)
+  ) u_source (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .tdata_o (source_word),
+      .tvalid_o(s_axis_tvalid),
+      .tready_i(s_axis_tready),
+      .tlast_o (s_axis_tlast)
+  );
+
+  kvr_axis_sink #(
+      .DataWidth(OutWidth),
+      .Stream   (3)
+  ) u_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .tdata_i (sink_word),
+      .tkeep_i (sink_keep),
+      .tvalid_i(m_axis_tvalid),
+      .tready_o(m_axis_tready),
+      .tlast_i (m_axis_tlast)
+  );
+
+  // ===========================================================================
+  // Output count and interrupt watch
+  // ===========================================================================
+
+  longint unsigned received;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) received <= 0;
+    else if (m_axis_tvalid && m_axis_tready) received <= received + 1;
+  end
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  logic traffic_pending;
+  logic command_busy;
+  logic sink_held;
+  logic watchdog_expired;
+
+  initial begin
+    traffic_pending = 1'b0;
+    command_busy    = 1'b0;
+    sink_held       = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    traffic_pending <= (u_source.pending() != 0) || (u_sink.pending() != 0) || command_busy;
+    sink_held <= u_sink.held();
+  end
+
+  kvr_tb_watchdog u_watchdog (
+      .clk_i    (clk),
+      .active_i (traffic_pending),
+      .paused_i (sink_held),
+      .expired_o(watchdog_expired)
+  );
+
+  // ===========================================================================
+  // End of test
+  // ===========================================================================
+
+  task automatic finish_test();
+    if (u_source.pending() != 0) begin
+      kvr_tb_pkg::check_fail($sformatf("%0d input beats never accepted", u_source.pending()));
+    end
+    if (u_sink.pending() != 0) begin
+      kvr_tb_pkg::check_fail(
+          $sformatf("%0d expected output beats never arrived", u_sink.pending()));
+    end
+    if (kvr_tb_pkg::checks_passed == 0 && kvr_tb_pkg::checks_failed == 0) begin
+      kvr_tb_pkg::check_fail("the case checked nothing");
+    end
+
+    u_checks.report();
+    $display("%0d passed, %0d failed", kvr_tb_pkg::checks_passed, kvr_tb_pkg::checks_failed);
+    if (kvr_tb_pkg::checks_failed != 0) $fatal(1, "case %s failed", kvr_tb_pkg::case_name);
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    if (watchdog_expired || kvr_tb_pkg::checks_failed >= MaxFailures) finish_test();
+  end
+
+  // ===========================================================================
+  // Script parsing
+  // ===========================================================================
+
+  typedef string tokens_t[$];
+  typedef logic [63:0] values_t[$];
+
+  function automatic tokens_t split_line(string line);
+    tokens_t tokens;
+    string   word = "";
+    for (int i = 0; i < line.len(); i++) begin
+      byte character = line[i];
+      if (character == "#") break;
+      // Tab, line feed, carriage return or space
+      if (character inside {8'd9, 8'd10, 8'd13, 8'd32}) begin
+        if (word.len() != 0) tokens.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(character)};
+      end
+    end
+    if (word.len() != 0) tokens.push_back(word);
+    return tokens;
+  endfunction
+
+  function automatic bit parse_hex(string text, output logic [63:0] value);
+    value = '0;
+    if (text.len() == 0 || text.len() > 16) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte character = text[i];
+      logic [3:0] digit;
+      if (character >= "0" && character <= "9") digit = 4'(int'(character) - "0");
+      else if (character >= "a" && character <= "f") digit = 4'(int'(character) - "a" + 10);
+      else if (character >= "A" && character <= "F") digit = 4'(int'(character) - "A" + 10);
+      else return 1'b0;
+      value = {value[59:0], digit};
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit parse_decimal(string text, output longint unsigned value);
+    value = 0;
+    if (text.len() == 0) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte character = text[i];
+      if (character < "0" || character > "9") return 1'b0;
+      value = value * 10 + longint'(character) - longint'("0");
+    end
+    return 1'b1;
+  endfunction
+
+  // One hex value or several joined by |, any of which passes
+  function automatic bit parse_choices(string text, output values_t values);
+    int start = 0;
+    values = {};
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == "|") begin
+        logic [63:0] value;
+        if (!parse_hex(text.substr(start, i - 1), value)) return 1'b0;
+        values.push_back(value);
+        start = i + 1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit any_match(logic [63:0] value, logic [63:0] mask, values_t choices);
+    foreach (choices[i]) if ((value & mask) == (choices[i] & mask)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic string show(values_t choices);
+    string text = "";
+    foreach (choices[i]) text = {text, (i == 0) ? "" : "|", $sformatf("%08h", choices[i][31:0])};
+    return text;
+  endfunction
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  int unsigned run_gap = 0;
+  int unsigned run_stall = 0;
+
+  // Asserted at a falling edge, so the outputs must clear without a rising
+  // edge, and released with a nonblocking write at a rising edge.
+  task automatic apply_reset(longint unsigned cycles);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    #1;
+    kvr_tb_pkg::check(!(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid
+                        || s_axil_rvalid || s_axis_tready || m_axis_tvalid || m_axis_tlast || irq),
+                      "ready, valid, m_axis_tlast or irq_o high after reset was asserted");
+    repeat (cycles == 0 ? 1 : int'(cycles)) @(posedge clk);
+    rst_ni <= 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Script commands
+  // ===========================================================================
+
+  task automatic run_command(tokens_t tokens, int line_number);
+    string           command = tokens[0];
+    string           where = $sformatf("line %0d (%s)", line_number, command);
+    logic     [63:0] field   [7];
+    longint unsigned count;
+    bit              ok = 1'b1;
+    logic     [31:0] data;
+    logic     [ 1:0] resp;
+    logic     [31:0] read_data;
+    logic     [ 1:0] read_resp;
+    values_t         choices;
+
+    // Every command but the waits counts as stalled while it takes no step
+    command_busy = !(command inside {"wait", "outwait", "inwait", "drain"});
+
+    case (command)
+      "wr": begin
+        ok = tokens.size() == 4 || tokens.size() == 5;
+        field[3] = 64'hF;
+        for (int i = 1; i < tokens.size() && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) begin
+          u_axil.write(field[0][AxiAddrWidth-1:0], field[1][31:0], field[3][3:0], resp);
+          kvr_tb_pkg::check(resp == field[2][1:0], $sformatf(
+                            "%s: write %02h data %08h strb %h, expected resp %0d, got %0d",
+                            where,
+                            field[0][7:0],
+                            field[1][31:0],
+                            field[3][3:0],
+                            field[2][1:0],
+                            resp
+                            ));
+        end
+      end
+
+      "rd": begin
+        ok = tokens.size() == 5 && parse_choices(tokens[2], choices);
+        for (int i = 1; i < 5 && ok; i++) if (i != 2) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) begin
+          u_axil.read(field[0][AxiAddrWidth-1:0], data, resp);
+          kvr_tb_pkg::check(resp == field[3][1:0] && any_match(64'(data), 64'(field[2][31:0]),
+                                                               choices), $sformatf(
+                            "%s: read %02h, expected data %s mask %08h resp %0d, got data %08h resp %0d",
+                            where,
+                            field[0][7:0],
+                            show(choices),
+                            field[2][31:0],
+                            field[3][1:0],
+                            data,
+                            resp
+                            ));
+        end
+      end
+
+      "wrrd": begin
+        ok = tokens.size() == 8;
+        for (int i = 1; i < 8 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) begin
+          u_axil.write_read(field[0][AxiAddrWidth-1:0], field[1][31:0], 4'hF,
+                            field[3][AxiAddrWidth-1:0], resp, read_data, read_resp);
+          kvr_tb_pkg::check(resp == field[2][1:0], $sformatf(
+                            "%s: write %02h data %08h with a read, expected resp %0d, got %0d",
+                            where,
+                            field[0][7:0],
+                            field[1][31:0],
+                            field[2][1:0],
+                            resp
+                            ));
+          kvr_tb_pkg::check(read_resp == field[6][1:0]
+                            && (read_data & field[5][31:0]) == field[4][31:0], $sformatf(
+                            "%s: read %02h with a write, expected data %08h mask %08h resp %0d, got data %08h resp %0d",
+                            where,
+                            field[3][7:0],
+                            field[4][31:0],
+                            field[5][31:0],
+                            field[6][1:0],
+                            read_data,
+                            read_resp
+                            ));
+        end
+      end
+
+      "poll": begin
+        ok = tokens.size() == 4;
+        for (int i = 1; i < 4 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) begin
+          int unsigned reads = 0;
+          do begin
+            u_axil.read(field[0][AxiAddrWidth-1:0], data, resp);
+            reads++;
+          end while ((data & field[2][31:0]) != field[1][31:0] && reads < PollLimit);
+          kvr_tb_pkg::check((data & field[2][31:0]) == field[1][31:0], $sformatf(
+                            "%s: read %02h never showed data %08h mask %08h, last %08h",
+                            where,
+                            field[0][7:0],
+                            field[1][31:0],
+                            field[2][31:0],
+                            data
+                            ));
+        end
+      end
+
+      "in": begin
+        ok = tokens.size() == 4;
+        for (int i = 1; i < 4 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) u_source.push(field[1][0], {field[0][0], field[2]});
+      end
+
+      "out": begin
+        ok = tokens.size() == 4;
+        for (int i = 1; i < 4 && ok; i++) ok = parse_hex(tokens[i], field[i-1]);
+        if (ok) begin
+          u_sink.expect_beat(field[0][0], '1, {field[0][0], field[1][OutUserWidth-1:0], field[2]},
+                             '1);
+        end
+      end
+
+      "outwait": begin
+        ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
+        while (ok && received < count) @(posedge clk);
+      end
+
+      "outcount": begin
+        longint unsigned low;
+        ok = tokens.size() == 3 && parse_decimal(tokens[1], low) && parse_decimal(tokens[2], count);
+        if (ok) begin
+          kvr_tb_pkg::check(received >= low && received <= count, $sformatf(
+                            "%s: expected %0d to %0d output beats since reset, got %0d",
+                            where,
+                            low,
+                            count,
+                            received
+                            ));
+        end
+      end
+
+      "inwait": begin
+        ok = tokens.size() == 1;
+        while (ok && u_source.pending() != 0) @(posedge clk);
+      end
+
+      "drain": begin
+        ok = tokens.size() == 1;
+        while (ok && (u_source.pending() != 0 || u_sink.pending() != 0)) @(posedge clk);
+      end
+
+      "wait": begin
+        ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
+        if (ok) repeat (int'(count)) @(posedge clk);
+      end
+
+      "reset": begin
+        ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
+        if (ok) apply_reset(count);
+      end
+
+      "irq": begin
+        ok = tokens.size() == 2 && parse_hex(tokens[1], field[0]);
+        if (ok) begin
+          kvr_tb_pkg::check(irq == field[0][0], $sformatf(
+                            "%s: expected irq_o %0d, got %0d", where, field[0][0], irq));
+        end
+      end
+
+      "irqwait": begin
+        ok = tokens.size() == 3 && parse_hex(tokens[1], field[0]) && parse_decimal(tokens[2], count);
+        if (ok) begin
+          while (count != 0 && irq != field[0][0]) begin
+            @(posedge clk);
+            count--;
+          end
+          kvr_tb_pkg::check(irq == field[0][0], $sformatf(
+                            "%s: irq_o never became %0d", where, field[0][0]));
+        end
+      end
+
+      "traffic": begin
+        longint unsigned gap;
+        longint unsigned stall;
+        ok = tokens.size() == 1 || (tokens.size() == 3 && parse_decimal(tokens[1], gap)
+                                    && parse_decimal(tokens[2], stall) && gap < 100 && stall < 100);
+        if (ok && tokens.size() == 1) begin
+          gap   = 64'(run_gap);
+          stall = 64'(run_stall);
+        end
+        if (ok) begin
+          u_source.set_gap(int'(gap));
+          u_sink.set_stall(int'(stall));
+        end
+      end
+
+      "sinkhold": begin
+        ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
+        if (ok) u_sink.hold(int'(count));
+      end
+
+      "mark": begin
+        ok = tokens.size() == 2;
+        if (ok) $display("mark %s %0d", tokens[1], kvr_tb_pkg::cycle);
+      end
+
+      default: ok = 1'b0;
+    endcase
+
+    if (!ok) kvr_tb_pkg::check_fail($sformatf("line %0d: cannot run '%s'", line_number, command));
+    command_busy = 1'b0;
+    kvr_tb_pkg::progress = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  initial begin
+    string case_dir;
+    string script_path;
+    int    script;
+    string line;
+    int    line_number;
+    int unsigned seed;
+
+    seed        = 1;
+    line_number = 0;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("src_gap=%d", run_gap));
+    void'($value$plusargs("sink_stall=%d", run_stall));
+
+    case_dir = "";
+    void'($value$plusargs("case=%s", case_dir));
+    kvr_tb_pkg::case_name = case_dir;
+    $display("case %s seed %0d src_gap %0d sink_stall %0d B %0d G %0d W %0d D %0d Nmax %0d",
+             case_dir, seed, run_gap, run_stall, TbCfg.TestPhases, TbCfg.PhasesPerCycle,
+             TbCfg.SampleWidth, TbCfg.DistWidth, TbCfg.MaxHalfWindow);
+
+    // Initial reset
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
+    repeat (InitialReset) @(posedge clk);
+    rst_ni <= 1'b1;
+
+    // Script
+    script_path = {case_dir, "/script.txt"};
+    script = (case_dir.len() == 0) ? 0 : $fopen(script_path, "r");
+    if (script == 0) begin
+      kvr_tb_pkg::check_fail($sformatf("cannot open %s", script_path));
+    end else begin
+      while ($fgets(line, script) != 0) begin
+        tokens_t tokens;
+        tokens = split_line(line);
+        line_number++;
+        if (tokens.size() != 0) run_command(tokens, line_number);
+      end
+      $fclose(script);
+
+      // Implicit drain, then a quiet spell in which any further beat fails
+      while (u_source.pending() != 0 || u_sink.pending() != 0) @(posedge clk);
+      repeat (QuietCycles) @(posedge clk);
+    end
+
+    finish_test();
+  end
+
+endmodule
