@@ -18,7 +18,7 @@ LINT_BUILDS := 128 32
 .PHONY: ci lint elab test unit-tests model-tests sw-check top-tests \
         perf accuracy params formal coverage synth pnr mutants equivalence \
         gate-smoke gate-xcheck clean \
-        bps-lint bps-elab bps-test bps-params bps-perf bps-accuracy bps-synth
+        bps-lint bps-elab bps-test bps-unit-tests bps-params bps-perf bps-accuracy bps-synth
 
 # =============================================================================
 # CI entry
@@ -128,6 +128,11 @@ bps-elab:
 	@mkdir -p $(BUILD)/bps-elab
 	KVR_TOP=kvr_bps_top yosys -q -l $(BUILD)/bps-elab/yosys.log -c $(ROOT)/syn/elab.tcl
 	@echo "elab: clean"
+
+bps-test: bps-unit-tests
+
+bps-unit-tests:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/bps/unit test BUILD=$(BUILD)/bps/unit
 
 bps-test bps-params bps-perf bps-accuracy: bps-%:
 	$(MAKE) --no-print-directory -C $(ROOT)/dv/bps $* BUILD=$(BUILD)/bps
