@@ -176,6 +176,17 @@ and saturated to D bits.
 A running sum is D + ceil(log2(2 N_max + 1)) bits wide, 12 bits in the default
 build, so it cannot overflow.
 
+The derotator decides each output component from its full-precision product,
+before the rounding to W bits. The first design decided the rounded point. A
+rounded value that lands exactly on a decision boundary is decided toward zero,
+so every boundary moved by half a unit, which at W = 8 is a sixteenth of the
+grid spacing. In the accuracy run (``make bps-accuracy``) that design gave a
+symbol error ratio of 1.139e-2 where the floating-point BPS gives 1.000e-2, a
+miss of the 1.1 limit, and the same run bit-exact on the fixed-point model put
+almost all of the loss in the decisions. The full-precision value is at hand
+in the derotator, so the change costs only a wider level slicer there. The
+output symbol itself keeps its rounding and saturation to W bits.
+
 5. Memories
 ===========
 

@@ -273,21 +273,31 @@ see it, and two opposite steps between two pilots cancel.
 5.6 Derotation and decisions
 ----------------------------
 
-Symbol k of a polarization is derotated to r = R(x, y, P(k)), and each
-component of r is saturated to [-(2^(W-1) - 1), 2^(W-1) - 1]. The output
-u is r turned by -Q quarter turns:
+Symbol k of a polarization is derotated by P(k). The products are first kept
+at full precision, with 8 fraction bits:
 
-=====  ===============
-Q      (u_x, u_y)
-=====  ===============
-0      (r_x, r_y)
-1      (r_y, -r_x)
-2      (-r_x, -r_y)
-3      (-r_y, r_x)
-=====  ===============
+.. code-block:: text
 
-The decision of each output component is the level index j(u) of
-section 5.3, and the phase index of the beat is (P(k) + B * Q) mod 4B.
+   a = x * COS[P(k)] + y * SIN[P(k)]
+   b = y * COS[P(k)] - x * SIN[P(k)]
+
+The derotated point r is ((a + 128) >> 8, (b + 128) >> 8), and each component
+of r is saturated to [-(2^(W-1) - 1), 2^(W-1) - 1]. Both r and (a, b) are then
+turned by -Q quarter turns, which gives the output u and its full-precision
+form (u_a, u_b):
+
+=====  ===============  ===============
+Q      (u_x, u_y)       (u_a, u_b)
+=====  ===============  ===============
+0      (r_x, r_y)       (a, b)
+1      (r_y, -r_x)      (b, -a)
+2      (-r_x, -r_y)     (-a, -b)
+3      (-r_y, r_x)      (-b, a)
+=====  ===============  ===============
+
+The beat carries u. The decision of each component is the level index of
+section 5.3 taken on the full-precision value, that is j(v) with the shift
+s + 8 in place of s applied to u_a and u_b. The phase index of the beat is (P(k) + B * Q) mod 4B.
 
 5.7 Worked example
 ------------------

@@ -31,6 +31,7 @@ module kvr_bps_derot
   localparam int unsigned TurnWidth   = turn_w(Cfg);
   localparam int unsigned GridShift   = grid_shift(Cfg);
   localparam int unsigned SumWidth    = RotWidth + CoefFrac;
+  localparam int unsigned SumShift    = GridShift + CoefFrac;
   localparam int unsigned SymWidth    = 4 * SampleWidth;
   localparam int unsigned Pols        = 2;
 
@@ -56,11 +57,19 @@ module kvr_bps_derot
   typedef logic [QuadWidth-1:0] quad_t;
   typedef logic [LevelWidth-1:0] level_t;
   typedef logic [FillWidth-1:0] ptr_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+
+  typedef struct packed {
+    logic       negative;
+    logic       positive;
+    logic [1:0] step;
+  } decision_t;
 
   // Index 0 is the in-phase part and index 1 the quadrature part
   typedef sample_t [1:0] point_t;
-  typedef rot_t [1:0] rot_point_t;
+  typedef sum_t [1:0] sum_point_t;
   typedef coef_t [1:0] coef_pair_t;
+  typedef decision_t [1:0] decision_pair_t;
 
   localparam sample_t SampleMax = sample_t'(2 ** (SampleWidth - 1) - 1);
   localparam rot_t    RotMax    = rot_t'(SampleMax);
@@ -123,12 +132,16 @@ module kvr_bps_derot
   // Arithmetic
   // ===========================================================================
 
-  // (a * ca + b * cb + 128) >> 8. The sum is formed modulo 2^SumWidth,
+  // Full-precision a * ca + b * cb. The sum is formed modulo 2^SumWidth,
   // which is exact because the rotated value always fits RotWidth bits.
-  function automatic rot_t rotate_part(sample_t a, coef_t ca, sample_t b, coef_t cb);
-    logic signed [SumWidth-1:0] sum;
-    sum = SumWidth'(a) * SumWidth'(ca) + SumWidth'(b) * SumWidth'(cb) + SumWidth'(Half);
-    return rot_t'(sum >>> CoefFrac);
+  function automatic sum_t rotate_part(sample_t a, coef_t ca, sample_t b, coef_t cb);
+    return sum_t'(a) * sum_t'(ca) + sum_t'(b) * sum_t'(cb);
+  endfunction
+
+  function automatic rot_t round_part(sum_t value);
+    sum_t rounded;
+    rounded = value + sum_t'(Half);
+    return rot_t'(rounded >>> CoefFrac);
   endfunction
 
   function automatic sample_t saturate(rot_t value);
@@ -156,11 +169,12 @@ module kvr_bps_derot
     endcase
   endfunction
 
-  // Level index j(v), deciding a boundary value toward zero and 0 as +8S
-  function automatic level_t level(sample_t value);
-    logic [SampleWidth-1:0] offset;
-    logic [SampleWidth-1:0] steps;
-    logic [1:0]             clipped;
+  // Sign and clipped step of a full-precision value. A boundary value is
+  // decided toward zero and 0 as +8S.
+  function automatic decision_t decide(sum_t value);
+    logic      [SumWidth-1:0] offset;
+    logic      [SumWidth-1:0] steps;
+    decision_t                result;
     if (value < 0) begin
       offset = ~value;
     end else if (value == 0) begin
@@ -168,9 +182,31 @@ module kvr_bps_derot
     end else begin
       offset = value - 1'b1;
     end
-    steps   = offset >> GridShift;
-    clipped = (steps > 3) ? 2'd3 : steps[1:0];
-    return (value < 0) ? level_t'(3) - level_t'(clipped) : level_t'(4) + level_t'(clipped);
+    steps           = offset >> SumShift;
+    result.negative = value < 0;
+    result.positive = value > 0;
+    result.step     = (steps > 3) ? 2'd3 : steps[1:0];
+    return result;
+  endfunction
+
+  // A negation keeps the step of a value and swaps its signs, so the decisions
+  // are turned in place of the full-precision values to avoid wide negations.
+  function automatic decision_t negate(decision_t decision);
+    return '{negative: decision.positive, positive: decision.negative, step: decision.step};
+  endfunction
+
+  function automatic decision_pair_t turn_decisions(decision_pair_t pair, quad_t quarters);
+    case (quarters)
+      2'd0:    return {pair[1], pair[0]};
+      2'd1:    return {negate(pair[0]), pair[1]};
+      2'd2:    return {negate(pair[1]), negate(pair[0])};
+      default: return {pair[0], negate(pair[1])};
+    endcase
+  endfunction
+
+  // Level index j, 3 - step below zero and 4 + step otherwise
+  function automatic level_t level(logic negative, logic [1:0] step);
+    return negative ? {1'b0, ~step} : {1'b1, step};
   endfunction
 
   // ===========================================================================
@@ -260,7 +296,7 @@ module kvr_bps_derot
   // ===========================================================================
 
   point_t     [Pols-1:0] sym;
-  rot_point_t [Pols-1:0] rot_q;
+  sum_point_t [Pols-1:0] sum_q;
 
   assign sym[0][0] = sample_t'(store_data[0+:SampleWidth]);
   assign sym[0][1] = sample_t'(store_data[SampleWidth+:SampleWidth]);
@@ -269,8 +305,8 @@ module kvr_bps_derot
 
   for (genvar pol = 0; pol < Pols; pol++) begin : g_rotate
     always_ff @(posedge clk_i) begin
-      rot_q[pol][0] <= rotate_part(sym[pol][0], coef_q[pol][0], sym[pol][1], coef_q[pol][1]);
-      rot_q[pol][1] <= rotate_part(sym[pol][1], coef_q[pol][0], sym[pol][0], -coef_q[pol][1]);
+      sum_q[pol][0] <= rotate_part(sym[pol][0], coef_q[pol][0], sym[pol][1], coef_q[pol][1]);
+      sum_q[pol][1] <= rotate_part(sym[pol][1], coef_q[pol][0], sym[pol][0], -coef_q[pol][1]);
     end
   end
 
@@ -284,18 +320,19 @@ module kvr_bps_derot
 
   // The new offset of a pilot is (qo - e) mod 4 both at acquisition and at a
   // slip, and it applies to the pilot itself.
-  logic                          acquired_q;
-  logic                          locked;
-  logic                          pilot;
-  quad_t  [Pols-1:0]             quad_q;
-  quad_t  [Pols-1:0]             quad_next;
-  quad_t  [Pols-1:0]             expected;
-  quad_t  [Pols-1:0]             quarters;
-  logic   [Pols-1:0]             slip;
-  point_t [Pols-1:0]             out_point;
-  level_t [Pols-1:0][1:0]        out_level;
-  turn_t  [Pols-1:0]             turn_mid;
-  turn_t  [Pols-1:0]             turn_out;
+  logic                           acquired_q;
+  logic                           locked;
+  logic                           pilot;
+  quad_t          [Pols-1:0]      quad_q;
+  quad_t          [Pols-1:0]      quad_next;
+  quad_t          [Pols-1:0]      expected;
+  quad_t          [Pols-1:0]      quarters;
+  logic           [Pols-1:0]      slip;
+  point_t         [Pols-1:0]      out_point;
+  decision_pair_t [Pols-1:0]      out_decision;
+  level_t         [Pols-1:0][1:0] out_level;
+  turn_t          [Pols-1:0]      turn_mid;
+  turn_t          [Pols-1:0]      turn_out;
 
   assign pilot       = phase2_q.ctl.pilot;
   assign locked      = acquired_q && !phase2_q.ctl.start;
@@ -305,20 +342,31 @@ module kvr_bps_derot
   assign turn_mid[1] = phase2_q.phase_y;
 
   for (genvar pol = 0; pol < Pols; pol++) begin : g_decide
-    point_t point;
-    quad_t  base;
-    quad_t  target;
+    point_t         point;
+    decision_pair_t decision;
+    quad_t          base;
+    quad_t          target;
 
-    assign point  = {saturate(rot_q[pol][1]), saturate(rot_q[pol][0])};
+    // The pilot quadrant and the output symbol come from the rounded point,
+    // while the levels are decided on the full-precision sums.
+    assign point    = {saturate(round_part(sum_q[pol][1])), saturate(round_part(sum_q[pol][0]))};
+    assign decision = {decide(sum_q[pol][1]), decide(sum_q[pol][0])};
+
     assign base   = phase2_q.ctl.start ? '0 : quad_q[pol];
     assign target = quadrant(point) - expected[pol];
 
     assign quad_next[pol] = pilot ? target : base;
     assign slip[pol]      = pilot && locked && (target != base);
     assign quarters[pol]  = (pilot && locked) ? target - base : '0;
-    assign out_point[pol] = turn_back(point, quad_next[pol]);
-    assign out_level[pol] = {level(out_point[pol][1]), level(out_point[pol][0])};
-    assign turn_out[pol]  = {
+
+    assign out_point[pol]    = turn_back(point, quad_next[pol]);
+    assign out_decision[pol] = turn_decisions(decision, quad_next[pol]);
+    for (genvar part = 0; part < 2; part++) begin : g_level
+      assign out_level[pol][part] = level(out_decision[pol][part].negative,
+                                          out_decision[pol][part].step);
+    end
+
+    assign turn_out[pol] = {
       turn_mid[pol][TurnWidth-1-:QuadWidth] + quad_next[pol], turn_mid[pol][TurnWidth-QuadWidth-1:0]
     };
   end
