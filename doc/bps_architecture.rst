@@ -83,7 +83,9 @@ Field           Value
 ``jump``        The burst's jump threshold J
 ==============  ==========================================================
 
-The window never spans two bursts, because the sums are cleared in the first
+The slot count of a burst stops once it passes 2N + 1, and the centre index
+saturates at 65,535, so bursts of any length keep correct flags. The window
+never spans two bursts, because the sums are cleared in the first
 slot of a burst and no slot retires a symbol of an earlier burst. Flush slots
 add nothing, so the windows of the last N symbols are truncated in the same way
 as those of the first N.
@@ -144,7 +146,11 @@ block never outnumber the credits.
 
 A burst is one contiguous capture, from a beat with the start mark to a beat
 with ``tlast``. The flush is paid once per burst, not per frame of the data
-that the burst carries, so a burst of L symbols takes L + N slots. At N = 1
+that the burst carries, so a burst of L symbols takes L + N slots. The data
+rate of section 1 therefore holds for long bursts only. At N = 31 and K = 32
+a burst delivers 77.5 L / (L + 31) MSym/s of data symbols, which reaches the
+decoder's 75.85 MSym/s from about 1,430 symbols. N is 1 to N_max, because the
+register limits every written value to that range. At N = 1
 and above, the last symbol of a burst is still waiting for its estimate when
 the next start mark closes the burst early, so it can still be given ``tlast``.
 A start mark while a burst is open is held back until the flush of the open
@@ -187,6 +193,17 @@ almost all of the loss in the decisions. The full-precision value is at hand
 in the derotator, so the change costs only a wider level slicer there. The
 output symbol itself keeps its rounding and saturation to W bits.
 
+The quarter turn is applied to the full-precision pair before the decision,
+and the level index of the interface specification (a value exactly on a
+boundary is decided toward zero, 0 as the level above it) is then taken on the
+turned value. The rounded point is saturated symmetrically to
++-(2^(W-1) - 1), so its own quarter turn never wraps. The output symbol and
+the decision can therefore differ within half a unit of a boundary. The LEVEL
+fields are the decisions, and the accuracy run counts errors on them. The
+pilot check takes the quadrant from the signs of the rounded point, which
+differ from those of the full-precision value only within half a unit of 0,
+far from any corner point.
+
 5. Memories
 ===========
 
@@ -217,6 +234,8 @@ above 2 N_max + 1, so its slot pointer wraps without a compare.
 
 Control state is reset by ``rst_ni``. The running sums, the history and the
 pipeline data registers have no reset, because the first slot of every burst
-clears the sums and nothing reads a history row of an earlier burst. The
+clears the sums and nothing reads a history row of an earlier burst. An
+event that finds the event FIFO full is dropped, counted and flagged in a
+sticky status bit, so nothing after the input ever waits for the host. The
 readies of both slave ports are registered and rise after the first clock edge
 out of reset.
