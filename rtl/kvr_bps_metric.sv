@@ -21,8 +21,8 @@ module kvr_bps_metric
   localparam int unsigned CycleWidth = cycle_w(Cfg);
 
   // Cycles from slot_i.valid to the first distance beat
-  localparam int unsigned Latency    = 4;
-  localparam int unsigned PolStages  = 3;
+  localparam int unsigned Latency    = 3;
+  localparam int unsigned PolStages  = 2;
 
   localparam logic [CycleWidth-1:0] LastCycle = CycleWidth'(Cycles - 1);
 

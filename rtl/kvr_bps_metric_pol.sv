@@ -81,6 +81,20 @@ module kvr_bps_metric_pol
     end
   endfunction
 
+  // Squared grid error, a table in place of a multiplier per component
+  typedef logic [SquareWidth-1:0] square_t;
+  typedef square_t [2**ErrWidth-1:0] square_table_t;
+
+  function automatic square_table_t square_table();
+    square_table_t squares;
+    for (int unsigned error = 0; error < 2 ** ErrWidth; error++) begin
+      squares[error] = square_t'(error * error);
+    end
+    return squares;
+  endfunction
+
+  localparam square_table_t Squares = square_table();
+
   // ===========================================================================
   // Coarse rotation
   // ===========================================================================
@@ -116,8 +130,8 @@ module kvr_bps_metric_pol
 
     fine_t                  fine_x;
     fine_t                  fine_y;
-    err_t                   err_x_q;
-    err_t                   err_y_q;
+    err_t                   err_x;
+    err_t                   err_y;
     logic [SquareWidth-1:0] square_sum;
     logic [ScaledWidth-1:0] scaled;
 
@@ -145,12 +159,9 @@ module kvr_bps_metric_pol
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      err_x_q <= grid_error(fine_x[CoefFrac+:RotWidth]);
-      err_y_q <= grid_error(fine_y[CoefFrac+:RotWidth]);
-    end
-
-    assign square_sum = SquareWidth'(err_x_q * err_x_q) + SquareWidth'(err_y_q * err_y_q);
+    assign err_x      = grid_error(fine_x[CoefFrac+:RotWidth]);
+    assign err_y      = grid_error(fine_y[CoefFrac+:RotWidth]);
+    assign square_sum = Squares[err_x] + Squares[err_y];
     assign scaled     = ScaledWidth'(square_sum >> DistShift);
 
     // Only both errors at the clamp reach 2^D

@@ -139,6 +139,7 @@ module kvr_bps_window
   // later (C = 2 included) therefore sees its new value without forwarding.
   group_t ring_q    [Pols][Cycles];
   group_t head_sum  [Pols];
+  logic   ring_clk;
 
   always_comb begin
     for (int unsigned pol = 0; pol < Pols; pol++) begin
@@ -154,14 +155,20 @@ module kvr_bps_window
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_valid_q) begin
-      for (int unsigned pol = 0; pol < Pols; pol++) begin
-        for (int unsigned group = 0; group + 1 < Cycles; group++) begin
-          ring_q[pol][group] <= ring_q[pol][group+1];
-        end
-        ring_q[pol][Cycles-1] <= head_sum[pol];
+  // One clock gate for the ring in place of a hold multiplexer per bit
+  kvr_icg u_ring_gate (
+      .clk_i    (clk_i),
+      .en_i     (beat_valid_q),
+      .test_en_i(1'b0),
+      .clk_o    (ring_clk)
+  );
+
+  always_ff @(posedge ring_clk) begin
+    for (int unsigned pol = 0; pol < Pols; pol++) begin
+      for (int unsigned group = 0; group + 1 < Cycles; group++) begin
+        ring_q[pol][group] <= ring_q[pol][group+1];
       end
+      ring_q[pol][Cycles-1] <= head_sum[pol];
     end
   end
 

@@ -124,7 +124,7 @@ def unit_split(modules, units_of_block):
 # =============================================================================
 
 PATH_LINE = re.compile(
-    r"|-+|Fanout\s+Delay\s+Time\s+Description|(Startpoint|Endpoint|Path Group|Path Type|Corner): \S+"
+    r"|-+|Fanout\s+Delay\s+Time\s+Description|(Startpoint|Endpoint|Path Group|Path Type|Corner): \S+( \(.+\))?"
     r"|\s+\(.+\)|\s*(\d+\s+)?(-?[\d.]+\s+){1,2}([v^]\s+)?\S.*")
 
 
