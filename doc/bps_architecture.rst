@@ -182,6 +182,14 @@ and saturated to D bits.
 A running sum is D + ceil(log2(2 N_max + 1)) bits wide, 12 bits in the default
 build, so it cannot overflow.
 
+The squared error of a clamped component is read from a constant table,
+because the clamped error has only W - 3 bits. The running sums of a
+polarization form a ring of C groups of G sums that turns by one group per
+distance beat, so the group of the current beat always sits in the same flops.
+It is read, updated and written back in one cycle, and no forwarding is needed
+at any C. The ring is clocked through one clock gate that opens on a beat,
+which takes the place of a hold multiplexer on each of its 768 flops.
+
 The derotator decides each output component from its full-precision product,
 before the rounding to W bits. The first design decided the rounded point. A
 rounded value that lands exactly on a decision boundary is decided toward zero,
