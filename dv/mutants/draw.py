@@ -4,10 +4,11 @@
 # -----------------------------------------------------------------------------
 """Draws RTL lines with shuf and picks one fault per line.
 
-Run once; later draws only append rows (--add, with --control and
+Run once per block; later draws only append rows (--add, with --control and
 --datapath counts). New ids continue from the largest id in the table. The
-table is mutants.tsv beside this script: id, unit, file, line, old text, new
-text, test.
+table of each block sits beside this script (mutants.tsv for the decoder,
+bps_mutants.tsv for Kinvara-BPS): id, unit, file, line, old text, new text,
+test.
 """
 
 import argparse
@@ -17,10 +18,18 @@ import subprocess
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
-TABLE = HERE / "mutants.tsv"
-
-CONTROL = ("kvr_sched", "kvr_csr", "kvr_ingest", "kvr_egress", "kvr_wram")
-DATAPATH = ("kvr_cnu", "kvr_rot")
+# Per block: table, control and datapath unit prefixes, and the test of a
+# unit's rows (None for the unit's own testbench)
+BLOCKS = {
+    "ldpc": (HERE / "mutants.tsv",
+             ("kvr_sched", "kvr_csr", "kvr_ingest", "kvr_egress", "kvr_wram"),
+             ("kvr_cnu", "kvr_rot"),
+             None),
+    "bps": (HERE / "bps_mutants.tsv",
+            ("kvr_bps_csr", "kvr_bps_ingest", "kvr_bps_egress", "kvr_bps_track"),
+            ("kvr_bps_metric", "kvr_bps_window", "kvr_bps_derot"),
+            "bps/test"),
+}
 
 # Fixed operator list, tried in order starting at a per-row offset
 OPERATORS = [
@@ -50,8 +59,8 @@ SKIP = re.compile(r"^\s*(//|`|input|output|import|parameter|localparam|typedef|m
                   r"logic|assert|cover|assume|else\s+\$|\$|a_|c_)")
 
 
-def unit_of(name):
-    for prefix in CONTROL + DATAPATH:
+def unit_of(name, prefixes):
+    for prefix in prefixes:
         if name.startswith(prefix):
             return prefix[4:]
     return None
@@ -108,12 +117,14 @@ def main():
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--add", action="store_true", help="append to an existing table")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="ldpc")
     args = parser.parse_args()
 
-    if TABLE.exists() and not args.add:
-        raise SystemExit("mutants.tsv exists; rows are only added (--add)")
+    table, control, datapath, block_test = BLOCKS[args.block]
+    if table.exists() and not args.add:
+        raise SystemExit(f"{table.name} exists; rows are only added (--add)")
 
-    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
+    existing = table.read_text().splitlines() if table.exists() else []
     rows = [line.split("\t") for line in existing[1:] if line.strip()]
     out = existing or ["id\tunit\tfile\tline\told\tnew\ttest"]
 
@@ -121,7 +132,7 @@ def main():
     next_id = max((int(row[0]) for row in rows), default=0) + 1
     taken = {(row[2], int(row[3])) for row in rows}
 
-    for prefixes, count in ((CONTROL, args.control), (DATAPATH, args.datapath)):
+    for prefixes, count in ((control, args.control), (datapath, args.datapath)):
         pool = [entry for entry in candidates(prefixes) if entry[:2] not in taken]
         keys = [f"{name}:{number}" for name, number, _ in pool]
         picked = shuf(keys, count, args.seed + next_id)
@@ -131,13 +142,13 @@ def main():
             new = mutate(text, next_id)
             if new is None or new == text:
                 continue
-            unit = unit_of(name)
+            unit = unit_of(name, control + datapath)
             out.append("\t".join([str(next_id), unit, name, str(number), text.strip(),
-                                  new.strip(), f"unit/{unit}"]))
+                                  new.strip(), block_test or f"unit/{unit}"]))
             next_id += 1
 
-    TABLE.write_text("\n".join(out) + "\n")
-    print(f"{len(out) - 1} rows in {TABLE.name}")
+    table.write_text("\n".join(out) + "\n")
+    print(f"{len(out) - 1} rows in {table.name}")
 
 
 if __name__ == "__main__":
