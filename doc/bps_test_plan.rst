@@ -149,12 +149,21 @@ table lists its tests.
 Test                                Checks
 ==================================  ===========================================
 ``worked_example``                  d of every test phase for (44, 66), COS[4]
-                                    and SIN[4], R(44, 66, 4), and the beat
+                                    and SIN[4], R(44, 66, 4), the products
+                                    (14,344, 14,366), and the beat
                                     (56, 56) with decisions 7 and phase index 4
                                     for +pi/16 and 124 for -pi/16
 ``coefficients``                    Table ends and signs for B 16, 32 and 64
 ``levels_and_errors``               Level boundaries, clamped error and input
                                     saturation for W 8 to 10
+``full_precision_levels``           Level index of full-precision values below,
+                                    on and above the boundaries for W 8 and 10
+``full_precision_decisions``        Products a of 4,095, 4,096, 4,097 and 4,160
+                                    and their negatives at P = 4 for each Q.
+                                    The decisions follow the quarter-turned
+                                    products, the beat keeps the rounded point,
+                                    and the rounded point decides four of the
+                                    eight the other way.
 ``rotation_range``                  x1, y1, x2 and y2 stay in W + 1 bits at
                                     full-scale inputs
 ``window_truncation``               Truncated windows at both burst ends, ties
@@ -193,6 +202,12 @@ Case                      Content and checks                                  Co
                           to 2.9 rad. The generator requires the model and
                           the floating-point BPS to return the transmitted
                           symbols.
+``decision_boundaries``   Four bursts of corners at +pi/16 with points whose  Section 5.6
+                          products land on and within 256 of every decision
+                          boundary, each Q in X and Y. The generator
+                          requires, per burst, 12 products exactly on a
+                          boundary and 40 beats on which a slicer of the
+                          rounded point decides otherwise.
 ``xy_phase``              X-to-Y phases of 0.6, -1.1 and 2.4 rad at 30 dB     BR-3
 ``short_bursts``          Back-to-back bursts of 1, N, N + 1 and 2N + 2       BR-4, section 5.1
                           symbols at N of 2, 15 and 1
@@ -239,6 +254,9 @@ Case                      Content and checks                                  Co
 ``worked_example``, ``short_bursts``, ``half_window_limits``,
 ``full_scale_noise``, ``quarter_slips``, ``start_after_gap`` and
 ``access_rules`` on each, bit-exact against the model of that configuration.
+``decision_boundaries`` runs on every build except ``b64_g16_w8_d7_n3``. A
+window of 7 symbols at B = 64 cannot hold the phase index against the pull of
+the boundary points, so the generator cannot place them there.
 The following table lists the builds, named b<B>_g<G>_w<W>_d<D>_n<N_max>.
 
 ======================  =====  ==============================================
@@ -330,24 +348,26 @@ BR-7   ``quarter_slips``, ``event_overflow`` and ``eighth_steps``
 ==========
 
 The following table gives the figures of the last runs of the performance and
-accuracy targets. Every beat of both accuracy runs matched the model.
+accuracy targets, with the decisions of section 5.6 taken on the
+full-precision products. Every beat of both accuracy runs matched the model.
 
-==============================  ====================  ===========================
-Run                             Figure                Target
-==============================  ====================  ===========================
-``perf``, default build         16,444 cycles per     16,460 cycles, met
-                                burst
-``accuracy``, default build     SER 1.139e-2 at       1.100e-2, missed
-                                22.55 dB
-``accuracy``,                   SER 1.019e-2 at       1.100e-2, met
-``b32_g16_w10_d7_n31``          22.51 dB
-==============================  ====================  ===========================
+=======================================  ======================  ===============
+Run                                      Figure                  Target
+=======================================  ======================  ===============
+``make -C dv/bps perf``                  16,444 cycles per       16,460 cycles,
+                                         burst                   met
+``make -C dv/bps accuracy``              SER 1.020e-2 at         1.100e-2, met
+                                         22.553 dB
+``make -C dv/bps accuracy``              SER 1.006e-2 at         1.100e-2, met
+``CONFIG=b32_g16_w10_d7_n31``            22.507 dB
+=======================================  ======================  ===============
 
-At W = 8 the floating-point BPS makes 9.998e-3 on the block's input samples.
-Its own phase estimates with the derotation R of section 5.6 and the level
-decisions of section 5.3 already give 1.129e-2, so nearly all of the loss
-comes from rounding the derotated point to the sample grid before the
-decision and not from the estimator.
+The limit is 1.1 times the symbol error ratio of the floating-point BPS on the
+block's input samples, which is 9.998e-3 at W = 8 and 1.000e-2 at W = 10.
+Before input rounding the floating-point BPS makes 9.542e-3 and 9.964e-3. The
+fixed-point model gives the same ratio as the RTL in both builds. The design
+that decided the rounded point made 1.139e-2 in the default build and missed
+the limit.
 
 8. Not tested
 =============

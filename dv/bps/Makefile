@@ -15,6 +15,9 @@ PARAMS          := b16_g8_w8_d6_n31 b16_g4_w10_d5_n31 b32_g16_w10_d7_n31 \
                    b64_g16_w8_d7_n3 b64_g4_w10_d6_n31 b32_g4_w8_d5_n3
 PARAMS_CASES    := worked_example,short_bursts,half_window_limits,full_scale_noise,quarter_slips,start_after_gap,access_rules
 
+# A window of 7 cannot hold the phase index of B 64 against the boundary points
+PARAMS_BOUNDARY := $(filter-out b64_%_n3,$(PARAMS))
+
 # One case only: make test CASE=short_bursts [SEED=3 SRC_GAP=20 SINK_STALL=50]
 # More stimulus: make test MODEL_SEEDS=20 runs model seeds 1 to 20
 CASE            ?=
@@ -79,8 +82,9 @@ test: model-tests $(BUILD)/$(CONFIG)/Vkvr_bps_tb
 # Each parameter build runs a short list of cases, bit-exact against the model
 params: $(foreach c,$(PARAMS),$(BUILD)/$(c)/Vkvr_bps_tb)
 	@status=0; for c in $(PARAMS); do \
-	  $(RUN) smoke --sim $(BUILD)/$$c/Vkvr_bps_tb --config $$c \
-	    --only $(PARAMS_CASES) || status=1; \
+	  cases=$(PARAMS_CASES); \
+	  case " $(PARAMS_BOUNDARY) " in *" $$c "*) cases=$$cases,decision_boundaries;; esac; \
+	  $(RUN) smoke --sim $(BUILD)/$$c/Vkvr_bps_tb --config $$c --only $$cases || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "params: all configurations passed"; \
 	else echo "params: failed"; fi; exit $$status

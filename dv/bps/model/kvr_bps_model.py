@@ -105,20 +105,32 @@ def sin_table(cfg):
     return cos[(np.arange(cfg.turn) + 3 * cfg.phases) % cfg.turn]
 
 
-def rotate(cfg, x, y, k):
+def products(cfg, x, y, k):
     cos = cos_table(cfg)
     sin = sin_table(cfg)
     x = np.asarray(x, dtype=np.int64)
     y = np.asarray(y, dtype=np.int64)
     k = np.asarray(k, dtype=np.int64) % cfg.turn
-    xr = (x * cos[k] + y * sin[k] + 128) >> 8
-    yr = (y * cos[k] - x * sin[k] + 128) >> 8
-    return xr, yr
+    return x * cos[k] + y * sin[k], y * cos[k] - x * sin[k]
 
 
-def level_index(cfg, v):
+def rotate(cfg, x, y, k):
+    a, b = products(cfg, x, y, k)
+    return (a + 128) >> 8, (b + 128) >> 8
+
+
+def quarter_turn(x, y, q):
+    """(x, y) turned by -q quarter turns, q per element."""
+    q = np.asarray(q) % 4
+    turned_x = np.select([q == 0, q == 1, q == 2], [x, y, -x], -y)
+    turned_y = np.select([q == 0, q == 1, q == 2], [y, -x, -y], x)
+    return turned_x, turned_y
+
+
+def level_index(cfg, v, fraction=0):
+    """j(v) of a value with the given number of fraction bits."""
     v = np.asarray(v, dtype=np.int64)
-    s = cfg.grid_shift
+    s = cfg.grid_shift + fraction
     positive = 4 + np.minimum(3, np.maximum(v - 1, 0) >> s)
     negative = 3 - np.minimum(3, np.maximum(-v - 1, 0) >> s)
     return np.where(v >= 0, positive, negative)
@@ -304,11 +316,14 @@ class BpsModel:
             phase[pol], jumps[pol] = unwrap(cfg, estimate, jump)
 
         # Derotation before the quadrant offset
+        full = np.zeros((length, 4), dtype=np.int64)
         rotated = np.zeros((length, 4), dtype=np.int64)
         for pol in range(2):
-            rx, ry = rotate(cfg, sym[:, 2 * pol], sym[:, 2 * pol + 1], phase[pol])
-            rotated[:, 2 * pol] = np.clip(rx, -cfg.sample_max, cfg.sample_max)
-            rotated[:, 2 * pol + 1] = np.clip(ry, -cfg.sample_max, cfg.sample_max)
+            a, b = products(cfg, sym[:, 2 * pol], sym[:, 2 * pol + 1], phase[pol])
+            full[:, 2 * pol] = a
+            full[:, 2 * pol + 1] = b
+            rotated[:, 2 * pol] = np.clip((a + 128) >> 8, -cfg.sample_max, cfg.sample_max)
+            rotated[:, 2 * pol + 1] = np.clip((b + 128) >> 8, -cfg.sample_max, cfg.sample_max)
 
         # Pilots and quadrant offsets
         seeds = (regs.seed_x, regs.seed_y)
@@ -340,15 +355,15 @@ class BpsModel:
             previous = k
         offsets[previous:] = offset
 
-        # Output beats
+        # Output beats, decided before the rounding
         out = np.zeros((leaving, 4), dtype=np.int64)
+        out_full = np.zeros((leaving, 4), dtype=np.int64)
         for pol in range(2):
-            x = rotated[:leaving, 2 * pol]
-            y = rotated[:leaving, 2 * pol + 1]
+            pair = slice(2 * pol, 2 * pol + 2)
             q = offsets[:, pol]
-            out[:, 2 * pol] = np.select([q == 0, q == 1, q == 2], [x, y, -x], -y)
-            out[:, 2 * pol + 1] = np.select([q == 0, q == 1, q == 2], [y, -x, -y], x)
-        levels = level_index(cfg, out)
+            out[:, pair] = np.stack(quarter_turn(*rotated[:leaving, pair].T, q), axis=1)
+            out_full[:, pair] = np.stack(quarter_turn(*full[:leaving, pair].T, q), axis=1)
+        levels = level_index(cfg, out_full, fraction=8)
         phases = (phase[:, :leaving].T + cfg.phases * offsets) % cfg.turn
         index = np.arange(leaving)
         tuser = ((index == 0).astype(np.int64)

@@ -48,6 +48,8 @@ def worked_example():
     assert all(d[b] >= 30 for b in range(32) if b not in (19, 20, 21)), d
     assert km.cos_table(CFG)[4] == 251 and km.sin_table(CFG)[4] == 50
     assert tuple(int(v) for v in km.rotate(CFG, 44, 66, 4)) == (56, 56)
+    assert tuple(int(v) for v in km.products(CFG, 44, 66, 4)) == (14344, 14366)
+    assert list(km.level_index(CFG, [14344, 14366], fraction=8)) == [7, 7]
 
     for symbol, estimate, phase in (((44, 66), 20, 4), ((66, 44), 12, 124)):
         samples = [symbol * 2] * 9
@@ -87,6 +89,72 @@ def levels_and_errors():
         assert km.saturate_input(cfg, 0x7FFF) == cfg.sample_max
         assert km.saturate_input(cfg, 0x8000) == cfg.sample_min
         assert km.saturate_input(cfg, 0xFFFF) == -1
+
+
+def reference_level(v, edge):
+    """Level index counted from the boundaries, toward zero on a boundary."""
+    level = 3 + int(v >= 0)
+    for t in (1, 2, 3):
+        level += int(v > t * edge) - int(v < -t * edge)
+    return level
+
+
+@test
+def full_precision_levels():
+    for width in (8, 10):
+        cfg = BpsConfig(sample_width=width)
+        edge = 16 << (width - 8 + 8)
+        for v, level in ((0, 4), (-1, 3), (edge - 1, 4), (edge, 4), (edge + 1, 5),
+                         (-edge + 1, 3), (-edge, 3), (-edge - 1, 2), (3 * edge, 6),
+                         (3 * edge + 1, 7), (-3 * edge - 1, 0), (1 << 30, 7), (-(1 << 30), 0)):
+            assert km.level_index(cfg, v, fraction=8) == level, (width, v)
+            assert reference_level(v, edge) == level, (width, v)
+
+
+@test
+def full_precision_decisions():
+    # Symbols whose X product a = 251 x + 50 y sits on or next to the 4/5 and 2/3 boundaries
+    targets = {(-5, 107): 4095, (-4, 102): 4096, (-3, 97): 4097, (10, 33): 4160,
+               (5, -107): -4095, (4, -102): -4096, (3, -97): -4097, (-10, -33): -4160}
+    edge = 16 << 8
+    corner = (44, 66)
+    spacing = 10
+    length = spacing * (len(targets) + 1)
+    samples = [corner * 2] * length
+    positions = []
+    for number, symbol in enumerate(targets):
+        position = spacing * (number + 1)
+        samples[position] = symbol + corner
+        positions.append(position)
+
+    # Stimulus: the rounded point decides 4097, 4160, -4097 and -4160 the other way
+    for symbol, a in targets.items():
+        assert int(km.products(CFG, *symbol, 4)[0]) == a, symbol
+    for a, rounded_level in ((4097, 4), (4160, 4), (-4097, 3), (-4160, 3)):
+        assert km.level_index(CFG, (a + 128) >> 8) == rounded_level
+
+    # The first pilot sees quadrant 0, so an expected quadrant of -Q mod 4 sets Q
+    for quarters in range(4):
+        seed = (-quarters) % 4
+        regs = BpsRegs(4, 1000, seed, seed)
+        beats = BpsModel(CFG).burst(samples, regs)[0]
+        disagree = 0
+        for position, symbol in zip(positions, targets):
+            fields = km.tuser_fields(beats[position].tuser)
+            assert fields['phase_x'] == (4 + 32 * quarters) % 128, (quarters, fields)
+            a, b = (int(v) for v in km.products(CFG, *symbol, 4))
+            turned = [(a, b), (b, -a), (-a, -b), (-b, a)][quarters]
+            expected = [reference_level(v, edge) for v in turned]
+            assert fields['levels'][:2] == expected, (quarters, symbol, fields['levels'])
+            assert tuple(fields['levels'][2:]) == km.corner_levels(-quarters), fields
+
+            # The output symbol stays the rounded point
+            rx, ry = ((v + 128) >> 8 for v in (a, b))
+            ux, uy = [(rx, ry), (ry, -rx), (-rx, -ry), (-ry, rx)][quarters]
+            assert beats[position].tdata & 0xFFFFFFFF == \
+                km.pack_components((ux, uy)), (quarters, symbol)
+            disagree += int(list(km.level_index(CFG, [ux, uy])) != expected)
+        assert disagree == 4, (quarters, disagree)
 
 
 @test

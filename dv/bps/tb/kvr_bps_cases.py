@@ -110,6 +110,124 @@ def constant_phase(args, rng):
     return c
 
 
+def boundary_targets(cfg, rng, count):
+    edge = 1 << (cfg.grid_shift + 8)
+    offsets = (-128, -127, -1, 0, 1, 64, 127, 128)
+    targets = [t * edge + o for t in range(-3, 4) for o in offsets]
+    targets += [int(rng.integers(-3, 4)) * edge + int(rng.integers(-256, 257))
+                for _ in range(count - len(targets))]
+    return [targets[i] for i in rng.permutation(len(targets))]
+
+
+class BoundarySearch:
+    """Input points whose product at a phase index comes closest to a target."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        values = np.arange(-cfg.sample_max, cfg.sample_max + 1)
+        self.x, self.y = (v.ravel() for v in np.meshgrid(values, values, indexing='ij'))
+        self.centre = 1 << (cfg.grid_shift + 7)
+        self.products = {}
+
+    def point(self, phase, target, which, rng):
+        if phase not in self.products:
+            self.products[phase] = km.products(self.cfg, self.x, self.y, phase)
+        products = self.products[phase]
+        error = np.abs(products[which] - target)
+        hits = np.flatnonzero(error == error.min())
+
+        # The other product near a level keeps the point from pulling the estimate
+        other = products[1 - which][hits]
+        miss = np.abs(((other - self.centre) % (2 * self.centre)) - self.centre)
+        outside = np.maximum(np.abs(other) - 7 * self.centre, 0)
+        best = hits[np.argsort(miss + outside, kind='stable')[:4]]
+        pick = best[rng.integers(best.size)]
+        return int(self.x[pick]), int(self.y[pick])
+
+
+def turned_forward(x, y, quarters):
+    for _ in range(quarters % 4):
+        x, y = -y, x
+    return x, y
+
+
+@case
+def decision_boundaries(args, rng):
+    c = Case(args.cfg, 'derotated products on and next to the decision boundaries, every Q')
+    cfg = args.cfg
+    step = cfg.phases // 8
+    edge = 1 << (cfg.grid_shift + 8)
+    count = 96
+
+    # Every boundary point pulls the estimate away, so the finer steps of B 64 need sparser points
+    spacing = 6 if cfg.phases <= 32 else 20
+    set_regs(c, half_window=min(15, cfg.max_half_window), period=32, seed=0x7FFF0001)
+    search = BoundarySearch(cfg)
+    for quarters_x in range(4):
+        quarters = (quarters_x, (quarters_x + 1) % 4)
+        positions = [p for p in range(1, 2 * spacing * count)
+                     if p % 32 and p % spacing == 1][:count]
+        length = positions[-1] + 2
+
+        # Corners at +pi/16 and Q quarter turns around the pilots of the channel
+        turn = [np.pi / 16 + np.pi / 2 * q for q in quarters]
+        ch = channel(args, rng, length, period=32, start_phase=turn[0],
+                     xy_phase=turn[1] - turn[0])
+        containers = ch.containers[0].astype(np.int64)
+        radius = cfg.corner * np.sqrt(2)
+        for pol in range(2):
+            angle = np.pi / 4 + np.pi / 2 * rng.integers(4, size=length) + turn[pol]
+            corners = np.rint(radius * np.exp(1j * angle))
+            rows = np.arange(length) % 32 != 0
+            containers[rows, 2 * pol] = corners.real[rows]
+            containers[rows, 2 * pol + 1] = corners.imag[rows]
+
+        # Boundary points, picked again wherever they moved the phase index they were picked for
+        targets = [boundary_targets(cfg, rng, count) for _ in range(2)]
+        planned = [[step] * count for _ in range(2)]
+        for _ in range(6):
+            for pol in range(2):
+                for number, position in enumerate(positions):
+                    x, y = search.point(planned[pol][number], targets[pol][number],
+                                        number % 2, rng)
+                    containers[position, 2 * pol:2 * pol + 2] = turned_forward(x, y, quarters[pol])
+            trial = c.model.burst(containers, c.regs)[0]
+            found = [[(km.tuser_fields(trial[p].tuser)[f'phase_{"xy"[pol]}']
+                       - cfg.phases * quarters[pol]) % cfg.turn for p in positions]
+                     for pol in range(2)]
+            if found == planned:
+                break
+            planned = found
+        result = c.send(beats_of(containers))
+        beats = result.beats[-length:]
+        fields = [km.tuser_fields(b.tuser) for b in beats]
+
+        # Q as intended, and enough products exactly on a boundary
+        require(not result.events, 'slip in a burst without steps')
+        hits = 0
+        for pol in range(2):
+            for f in fields:
+                offset = (f[f'phase_{"xy"[pol]}'] - step - cfg.phases * quarters[pol]) % cfg.turn
+                require(min(offset, cfg.turn - offset) < cfg.phases // 8,
+                        f'{"XY"[pol]} is not {quarters[pol]} quarter turns out')
+            for number, position in enumerate(positions):
+                x, y = (int(v) for v in containers[position, 2 * pol:2 * pol + 2])
+                a, b = (int(v) for v in km.products(cfg, x, y, planned[pol][number]))
+                value = [(a, b), (b, -a), (-a, -b), (-b, a)][quarters[pol]][number % 2]
+                hits += int(value % edge == 0 and value == targets[pol][number])
+        require(hits >= 12, f'only {hits} products exactly on a boundary')
+
+        # A slicer of the rounded point must disagree on many beats
+        rounded = np.array([[km.saturate_input(cfg, (b.tdata >> (16 * i)) & 0xFFFF)
+                             for i in range(4)] for b in beats])
+        levels = np.array([f['levels'] for f in fields])
+        differ = int(np.count_nonzero(np.any(km.level_index(cfg, rounded) != levels, axis=1)))
+        require(differ >= 40, f'only {differ} beats tell the two slicers apart')
+    c.check_counters()
+    c.check_status()
+    return c
+
+
 @case
 def xy_phase(args, rng):
     c = Case(args.cfg, 'large fixed phase between X and Y')
