@@ -66,14 +66,14 @@ BR-7   low       Two opposite quarter-turn steps   The slip target counts pilot 
                  quarter-turn step never changes   jump flags are tested with steps  ``event_overflow``
                  the metric, so neither pilots nor of close to an eighth of a turn.
                  jump flags see them.
-DR-1   medium    The order of the quarter turn,    The architecture states the       ``boundary_levels``,
+DR-1   medium    The order of the quarter turn,    The architecture states the       ``decision_boundaries``,
                  the decision and the rounding     order (turn, then decide on the   the model self-test
                  was not stated, and exact ties    full-precision value) and the     of the decision rule
                  are common, so a model and the    interface specification gives
                  design could decide a value on a  the tie rule at every boundary,
                  boundary differently.             0 included.
 DR-2   medium    A component saturated to -128     The rounded point is saturated    ``full_scale_noise``,
-                 wraps when a quarter turn negates symmetrically to +-127 at W = 8   ``boundary_levels``
+                 wraps when a quarter turn negates symmetrically to +-127 at W = 8   ``decision_boundaries``
                  it, so a +7 leaves as -7.         before the turn.
 DR-3   low       The decision and the output       Stated in the architecture. The   ``make bps-accuracy``
                  symbol can differ within half a   LEVEL fields are the decisions,
