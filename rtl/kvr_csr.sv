@@ -44,9 +44,11 @@ module kvr_csr
   logic     [   ProfWidth-1:0] prof_index;
   logic     [             2:0] prof_field;
   logic     [   EdgeWidth-1:0] edge_index;
-  logic                        prof_check;
-  logic                        prof_region;
-  logic                        table_write;
+  logic                        prof_write;
+  logic                        valid_check;
+  logic                        valid_ok;
+  logic                        prof_in_use;
+  logic                        edge_in_use;
   logic                        write_refuse;
   logic     [AxiDataWidth-1:0] prof_rdata;
   logic     [ NumProfiles-1:0] prof_valid;
@@ -94,10 +96,12 @@ module kvr_csr
       .prof_index_o      (prof_index),
       .prof_field_o      (prof_field),
       .edge_index_o      (edge_index),
-      .prof_check_o      (prof_check),
-      .prof_region_o     (prof_region),
-      .table_write_o     (table_write),
-      .write_refuse_i    (write_refuse),
+      .prof_write_o      (prof_write),
+      .prof_valid_ok_o   (valid_ok),
+      .prof_valid_ok_i   (valid_check),
+      .prof_in_use_i     (prof_in_use),
+      .edge_in_use_i     (edge_in_use),
+      .write_refuse_o    (write_refuse),
       .prof_rdata_i      (prof_rdata),
       .prof_valid_i      (prof_valid),
       .submit_o          (submit),
@@ -121,16 +125,17 @@ module kvr_csr
   ) u_prof (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .check_i       (prof_check),
-      .write_i       (table_write),
-      .region_i      (prof_region),
+      .write_i       (prof_write),
       .select_i      (prof_select),
       .index_i       (prof_index),
       .field_i       (prof_field),
       .edge_i        (edge_index),
       .wdata_i       (wdata),
       .in_use_i      (in_use),
-      .refuse_o      (write_refuse),
+      .valid_ok_i    (valid_ok),
+      .valid_ok_o    (valid_check),
+      .prof_in_use_o (prof_in_use),
+      .edge_in_use_o (edge_in_use),
       .rdata_o       (prof_rdata),
       .valid_o       (prof_valid),
       .offer_select_i(offer_select),

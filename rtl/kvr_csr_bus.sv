@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// kvr_csr_bus.sv : AXI4-Lite access, register reads and memory requests
+// kvr_csr_bus.sv : AXI4-Lite access, refusals, register reads and memory requests
 // -----------------------------------------------------------------------------
 
 module kvr_csr_bus
@@ -34,10 +34,12 @@ module kvr_csr_bus
     output logic [   ProfWidth-1:0] prof_index_o,
     output logic [             2:0] prof_field_o,
     output logic [   EdgeWidth-1:0] edge_index_o,
-    output logic                    prof_check_o,
-    output logic                    prof_region_o,
-    output logic                    table_write_o,
-    input  logic                    write_refuse_i,
+    output logic                    prof_write_o,
+    output logic                    prof_valid_ok_o,
+    input  logic                    prof_valid_ok_i,
+    input  logic                    prof_in_use_i,
+    input  logic                    edge_in_use_i,
+    output logic                    write_refuse_o,
     input  logic [AxiDataWidth-1:0] prof_rdata_i,
     input  logic [ NumProfiles-1:0] prof_valid_i,
 
@@ -127,6 +129,9 @@ module kvr_csr_bus
   logic           [AxiAddrWidth-1:0] araddr_q;
   logic           [  WdataWidth-1:0] wdata_q;
   logic                              is_write_q;
+
+  logic                              locked_q;
+  logic                              valid_ok_q;
   logic                              submit_ok_q;
 
   logic                              bvalid_q;
@@ -249,7 +254,8 @@ module kvr_csr_bus
       && (submit_job.cap != '0)
       && (submit_job.cap <= CapWidth'(Cfg.MaxIter));
 
-  // Checks that depend on the queue are taken in the decode cycle
+  // Checks that depend on the queue and the profile table are taken in the
+  // decode cycle
   logic decode_clk;
 
   kvr_icg u_decode_icg (
@@ -260,7 +266,13 @@ module kvr_csr_bus
   );
 
   always_ff @(posedge decode_clk) begin
+    valid_ok_q  <= prof_valid_ok_i;
     submit_ok_q <= decode_submit_ok;
+    if (decode_region == RegionProf) begin
+      locked_q <= prof_in_use_i;
+    end else begin
+      locked_q <= edge_in_use_i;
+    end
   end
 
   // Profile table
@@ -269,8 +281,6 @@ module kvr_csr_bus
   assign prof_index_o  = decode_addr[5+:ProfWidth];
   assign prof_field_o  = decode_field;
   assign edge_index_o  = decode_edge;
-  assign prof_check_o  = state_q == StDecode;
-  assign prof_region_o = decode_region == RegionProf;
 
   // ===========================================================================
   // Register read data
@@ -325,16 +335,17 @@ module kvr_csr_bus
 
   logic exec_write;
   logic exec_reg_write;
+  logic exec_prof_write;
   logic exec_refused;
   logic submit_accept;
   logic submit_refuse;
+  logic write_refuse;
   logic ram_start;
   logic ram_done;
 
-  assign exec_write     = (state_q == StExec) && is_write_q;
-  assign exec_reg_write = exec_write && (decode_region == RegionReg);
-  assign table_write_o  = exec_write
-      && (decode_region inside {RegionProf, RegionEdge, RegionWeight});
+  assign exec_write      = (state_q == StExec) && is_write_q;
+  assign exec_reg_write  = exec_write && (decode_region == RegionReg);
+  assign exec_prof_write = exec_write && (decode_region == RegionProf) && !locked_q;
 
   assign submit_accept      = exec_reg_write && (decode_reg == WordJobSubmit) && submit_ok_q;
   assign submit_refuse      = exec_reg_write && (decode_reg == WordJobSubmit) && !submit_ok_q;
@@ -347,7 +358,23 @@ module kvr_csr_bus
   assign submit_job_o    = submit_job;
   assign submit_refuse_o = submit_refuse;
 
-  assign exec_refused = write_refuse_i || submit_refuse
+  // Refused writes to a locked region or a failing set-valid
+  always_comb begin
+    write_refuse = 1'b0;
+    if (exec_write && (decode_region inside {RegionProf, RegionEdge, RegionWeight})
+        && locked_q) begin
+      write_refuse = 1'b1;
+    end
+    if (exec_prof_write && (decode_field == FieldValid) && wdata_q[0] && !valid_ok_q) begin
+      write_refuse = 1'b1;
+    end
+  end
+
+  assign prof_write_o    = exec_prof_write;
+  assign prof_valid_ok_o = valid_ok_q;
+  assign write_refuse_o  = write_refuse;
+
+  assign exec_refused = write_refuse || submit_refuse
       || ((state_q == StExec) && (decode_region == RegionNone));
   assign ram_start = (state_q == StExec) && !exec_refused
       && (decode_region inside {RegionEdge, RegionWeight});

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// kvr_csr_prof.sv : profile descriptors, in-use checks and refusals
+// kvr_csr_prof.sv : profile descriptors, set-valid and in-use checks
 // -----------------------------------------------------------------------------
 
 module kvr_csr_prof
@@ -11,9 +11,7 @@ module kvr_csr_prof
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    check_i,
     input  logic                    write_i,
-    input  logic                    region_i,
     input  logic [ NumProfiles-1:0] select_i,
     input  logic [   ProfWidth-1:0] index_i,
     input  logic [             2:0] field_i,
@@ -23,7 +21,10 @@ module kvr_csr_prof
     input  logic [AxiDataWidth-1:0] wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [ NumProfiles-1:0] in_use_i,
-    output logic                    refuse_o,
+    input  logic                    valid_ok_i,
+    output logic                    valid_ok_o,
+    output logic                    prof_in_use_o,
+    output logic                    edge_in_use_o,
     output logic [AxiDataWidth-1:0] rdata_o,
     output logic [ NumProfiles-1:0] valid_o,
     input  logic [ NumProfiles-1:0] offer_select_i,
@@ -118,14 +119,13 @@ module kvr_csr_prof
     endcase
   end
 
+  assign valid_ok_o = addr_valid_ok;
+
   // ===========================================================================
   // In-use checks
   // ===========================================================================
 
   logic [NumProfiles-1:0] prof_has_edge;
-  logic                   check_clk;
-  logic                   locked_q;
-  logic                   valid_ok_q;
 
   always_comb begin
     for (int p = 0; p < NumProfiles; p++) begin
@@ -134,43 +134,10 @@ module kvr_csr_prof
     end
   end
 
-  kvr_icg u_check_icg (
-      .clk_i    (clk_i),
-      .en_i     (check_i),
-      .test_en_i(1'b0),
-      .clk_o    (check_clk)
-  );
-
-  always_ff @(posedge check_clk) begin
-    valid_ok_q <= addr_valid_ok;
-    if (region_i) begin
-      locked_q <= in_use_i[index_i];
-    end else begin
-      locked_q <= |(prof_has_edge & in_use_i);
-    end
-  end
-
-  // ===========================================================================
-  // Refused writes
-  // ===========================================================================
-
-  logic prof_write;
-  logic write_refuse;
-
-  assign prof_write = write_i && region_i && !locked_q;
-
-  // Refused writes to a locked region or a failing set-valid
-  always_comb begin
-    write_refuse = 1'b0;
-    if (write_i && locked_q) begin
-      write_refuse = 1'b1;
-    end
-    if (prof_write && (field_i == FieldValid) && wdata_i[0] && !valid_ok_q) begin
-      write_refuse = 1'b1;
-    end
-  end
-
-  assign refuse_o = write_refuse;
+  // The bus registers these checks in the decode cycle, behind the clock gate
+  // of its queue checks
+  assign prof_in_use_o = in_use_i[index_i];
+  assign edge_in_use_o = |(prof_has_edge & in_use_i);
 
   // ===========================================================================
   // Descriptors
@@ -190,7 +157,7 @@ module kvr_csr_prof
   for (genvar p = 0; p < NumProfiles; p++) begin : gen_prof
     logic write;
 
-    assign write = prof_write && (index_i == ProfWidth'(p));
+    assign write = write_i && (index_i == ProfWidth'(p));
 
     kvr_csr_gated_reg #(
         .Width(ZFieldWidth)
@@ -258,7 +225,7 @@ module kvr_csr_prof
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .en_i  (write),
-        .d_i   ((field_i == FieldValid) && wdata_i[0] && valid_ok_q),
+        .d_i   ((field_i == FieldValid) && wdata_i[0] && valid_ok_i),
         .q_o   (prof[p].valid)
     );
 
@@ -290,7 +257,7 @@ module kvr_csr_prof
   default disable iff (!rst_ni); assert_offer_onehot :
   assert property ($onehot0(offer_select_i));
   assert_write_not_in_use :
-  assert property (prof_write |-> !in_use_i[index_i]);
+  assert property (write_i |-> !in_use_i[index_i]);
 
   for (genvar p = 0; p < NumProfiles; p++) begin : gen_valid_check
     assert_valid_range :
