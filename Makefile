@@ -13,6 +13,17 @@ UNITS   := ram rot wram cnu sched csr ingest egress
 # Shipped builds: default (ZMax 128) and layout (ZMax 32)
 LINT_BUILDS := 128 32
 
+# CI targets run one after another while the proofs run beside them
+CI_STEPS    := coverage mutants params
+
+# Compiler cache for every simulator build below this folder. Verilator
+# rewrites all of its C++ files on each run, so make alone would recompile
+# objects whose source did not change.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(BUILD)/ccache
+endif
+
 .PHONY: ci lint elab test unit-tests model-tests sw-check top-tests \
         perf accuracy params formal coverage synth pnr mutants equivalence \
         gate-smoke gate-xcheck clean
@@ -21,7 +32,19 @@ LINT_BUILDS := 128 32
 # CI entry
 # =============================================================================
 
-ci: lint elab test formal coverage mutants params
+# The unit and top-level tests of `test` run once, in the coverage builds,
+# which keep the assertions of the plain builds and fail on any failed run.
+# The proofs take one or two cores, so they run beside the simulations.
+ci: lint elab sw-check model-tests
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory formal > $(BUILD)/ci-formal.log 2>&1 & formal=$$!; \
+	status=0; \
+	for target in $(CI_STEPS); do \
+	  $(MAKE) --no-print-directory $$target || status=1; \
+	done; \
+	wait $$formal || status=1; \
+	cat $(BUILD)/ci-formal.log; \
+	exit $$status
 
 # =============================================================================
 # Lint

@@ -7,6 +7,9 @@
 A row is killed when its test fails. A mutant that does not build, or a test
 that runs past the wall-clock limit, is not a kill. Rows listed in
 waivers.tsv with a reason are reported but do not fail the run.
+
+Every test named in the table first runs once on an unchanged copy, and must
+pass there, because a test that already fails would kill every row.
 """
 
 import argparse
@@ -49,6 +52,53 @@ def apply_mutation(rtl, row):
     return True
 
 
+def use_cache(build):
+    """Shares compiled objects between the copies through ccache, if present."""
+    if "OBJCACHE" not in os.environ and shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
+
+
+def copy_tree(work):
+    shutil.rmtree(work, ignore_errors=True)
+    src = work / "src"
+    src.mkdir(parents=True)
+    for name in COPY:
+        item = ROOT / name
+        if item.is_dir():
+            shutil.copytree(item, src / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(item, src / name)
+    return src
+
+
+def run_test(test, src, work, limit, make_jobs):
+    """Runs one test of the table on a copy; None means it timed out."""
+    kind, name = test.split("/", 1)
+    if kind == "unit":
+        command = ["make", "-C", str(src / "dv" / "unit" / name), "test", f"BUILD={work / 'build'}",
+                   f"JOBS={make_jobs}"]
+    else:
+        command = ["make", "-C", str(src / "dv" / "tb"), "test", f"CASE={name}",
+                   f"BUILD={work / 'build'}", f"JOBS={make_jobs}"]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
+    except subprocess.TimeoutExpired:
+        return None, ""
+    return result.returncode, result.stdout + result.stderr
+
+
+def run_control(test, build, limit, make_jobs):
+    work = build / ("control-" + test.replace("/", "-"))
+    start = time.monotonic()
+    try:
+        code, log = run_test(test, copy_tree(work), work, limit, make_jobs)
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+    verdict = "passed" if code == 0 else "timed out" if code is None else "failed"
+    return test, verdict, log[-5000:], time.monotonic() - start
+
+
 def run_row(row, build, limit, make_jobs):
     start = time.monotonic()
     try:
@@ -60,15 +110,7 @@ def run_row(row, build, limit, make_jobs):
 
 def run_copy(row, build, limit, make_jobs):
     work = build / f"m{int(row['id']):02d}"
-    shutil.rmtree(work, ignore_errors=True)
-    src = work / "src"
-    src.mkdir(parents=True)
-    for name in COPY:
-        item = ROOT / name
-        if item.is_dir():
-            shutil.copytree(item, src / name, ignore=shutil.ignore_patterns("__pycache__"))
-        else:
-            shutil.copy2(item, src / name)
+    src = copy_tree(work)
 
     if not apply_mutation(src / "rtl", row):
         return row, "line gone", ""
@@ -79,19 +121,10 @@ def run_copy(row, build, limit, make_jobs):
     if lint.returncode != 0:
         return row, "does not build", lint.stderr[-2000:]
 
-    kind, name = row["test"].split("/", 1)
-    if kind == "unit":
-        command = ["make", "-C", str(src / "dv" / "unit" / name), "test", f"BUILD={work / 'build'}",
-                   f"JOBS={make_jobs}"]
-    else:
-        command = ["make", "-C", str(src / "dv" / "tb"), "test", f"CASE={name}",
-                   f"BUILD={work / 'build'}", f"JOBS={make_jobs}"]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
-    except subprocess.TimeoutExpired:
+    code, log = run_test(row["test"], src, work, limit, make_jobs)
+    if code is None:
         return row, "timed out", ""
-    log = result.stdout + result.stderr
-    if result.returncode == 0:
+    if code == 0:
         return row, "survived", log[-5000:]
     if BUILD_ERROR.search(log):
         return row, "does not build", log[-5000:]
@@ -117,13 +150,32 @@ def main():
     if ids:
         rows = [r for r in rows if r["id"] in ids]
     waived = {w["id"]: w["reason"] for w in load(WAIVERS)}
-    build = pathlib.Path(args.build)
+    build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
     # Rows share the cores, so each test builds with its own part of them
     make_jobs = max(1, (os.cpu_count() or 1) // args.jobs)
+    use_cache(build)
 
+    # Controls on the unchanged tree, which also fill the object cache
     failed = 0
+    broken = set()
+    tests = sorted({r["test"] for r in rows})
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for test, verdict, log, seconds in pool.map(
+                lambda t: run_control(t, build, args.limit, make_jobs), tests):
+            print(f"control {test:<25} {seconds:5.0f} s  {verdict}")
+            if verdict != "passed":
+                broken.add(test)
+                (build / ("control-" + test.replace("/", "-") + ".log")).write_text(log)
+    for row in rows:
+        if row["test"] in broken:
+            failed += 1
+            print(f"{row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']:<5}     0 s  "
+                  f"not run, control of {row['test']} failed")
+    total = len(rows)
+    rows = [r for r in rows if r["test"] not in broken]
+
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, verdict, log, seconds in pool.map(lambda r: run_row(r, build, args.limit, make_jobs),
                                                    rows):
@@ -136,7 +188,7 @@ def main():
                     (build / f"m{int(row['id']):02d}.log").write_text(log)
             print(f"{row['id']:>3} {row['unit']:<7} {row['file']}:{row['line']:<5} {seconds:5.0f} s  "
                   f"{verdict}{note}")
-    print(f"{len(rows) - failed} passed, {failed} failed")
+    print(f"{total - failed} passed, {failed} failed")
     raise SystemExit(1 if failed else 0)
 
 

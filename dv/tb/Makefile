@@ -79,15 +79,23 @@ perf: $(BUILD)/$(CONFIG)/Vkvr_tb
 
 # Each build runs a multi-frame case with early termination on over trained
 # weights per edge, one with wild and trained weights per edge, the weighting
-# and ingest sweeps and the register map
-params: $(foreach c,$(PARAMS),$(BUILD)/$(c)/Vkvr_tb)
-	@status=0; for c in $(PARAMS); do \
+# and ingest sweeps and the register map. The builds and their runs go in
+# pairs of threads, so several configurations share the cores.
+params:
+	@mkdir -p $(BUILD)
+	@rm -f $(addprefix $(BUILD)/params-,$(addsuffix .log,$(PARAMS)))
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$$(( $(JOBS) > 2 ? $(JOBS) / 2 : 1 )) JOBS=2 \
+	  $(addprefix params-,$(PARAMS)) || status=1; \
+	for c in $(PARAMS); do \
 	  echo "params: $$c"; \
-	  $(RUN) smoke --sim $(BUILD)/$$c/Vkvr_tb --config $$c \
-	    --only $(PARAMS_CASES) || status=1; \
+	  cat $(BUILD)/params-$$c.log 2>/dev/null || { echo "FAIL $$c: no result"; status=1; }; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "params: all configurations passed"; \
 	else echo "params: failed"; fi; exit $$status
+
+params-%: $(BUILD)/%/Vkvr_tb
+	@$(RUN) smoke --sim $< --config $* --only $(PARAMS_CASES) > $(BUILD)/params-$*.log 2>&1
 
 # =============================================================================
 # Error rate against the floating-point model (outside CI)
