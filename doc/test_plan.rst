@@ -23,7 +23,9 @@ whose retirement sets an enabled JOB_DONE, LENGTH_ERR or PROFILE_ERR bit.
 ``make test`` runs the register header check, the model self-tests, the unit
 tests and the top-level CI case set.
 ``make coverage`` runs the same tests on builds instrumented for coverage,
-merges the data and checks it against section 5.
+merges the data and checks it against section 5. These builds keep every
+assertion of the plain builds, and a failed run fails the target, so the CI
+runs the unit and top-level tests only there.
 
 2. Tests
 ========
@@ -513,9 +515,12 @@ line, old text, new text and test.
 
 A fault is killed when its test fails, and a stop by the testbench's cycle
 watchdog counts as a failure. A build error or a wall-clock time-out is not a
-kill. A fault that survives must get a new test or be proved equivalent
-(``make equivalence``). At most two faults may be waived, each with a
-written reason in ``dv/mutants/waivers.tsv``.
+kill. Every test named in the table first runs on an unchanged copy and must
+pass there, or its faults are not run and the check fails. The copies share
+compiled objects through ccache, so an object whose generated C++ a fault
+leaves unchanged is not compiled again. A fault that survives must get a new
+test or be proved equivalent (``make equivalence``). At most two faults may
+be waived, each with a written reason in ``dv/mutants/waivers.tsv``.
 
 An equivalence proof compares the original RTL with a copy that carries the
 fault, at ZMax 16, the smallest legal build. The rotator and lane proofs use

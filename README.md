@@ -78,8 +78,8 @@ The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 eqy, Icarus Verilog, lcov 2, gcc and Python 3.11 with NumPy. `make elab`,
 `make equivalence`, `make synth`, `make pnr` and the gate-level checks also
 need the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`, whose
-libraries give the macros and cells as black boxes. `.ci/run` installs lcov
-and NumPy and runs `make ci`.
+libraries give the macros and cells as black boxes. `.ci/run` installs lcov,
+ccache and NumPy and runs `make ci`.
 
 | Command            | What it runs                                                        |
 |--------------------|---------------------------------------------------------------------|
@@ -90,7 +90,7 @@ and NumPy and runs `make ci`.
 | `make coverage`    | Line and branch coverage by `verilator_coverage` and lcov, and the test plan's cover points |
 | `make mutants`     | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`              |
 | `make params`      | Parameter builds, each with multi-frame bit-exact cases, the weighting and ingest sweeps and the register map |
-| `make ci`          | `lint`, `elab`, `test`, `formal`, `coverage`, `mutants` and `params`, as run by `.ci/run` |
+| `make ci`          | `lint`, `elab`, `test`, `formal`, `coverage`, `mutants` and `params`, as run by `.ci/run`, with the unit and top-level tests run in the coverage builds |
 | `make perf`        | Throughput case, cycles per back-to-back frame                      |
 | `make accuracy`    | Frame error rate against the floating-point model                   |
 | `make equivalence` | eqy and Yosys proofs of the mutants that no test can kill           |
@@ -105,10 +105,32 @@ Both gate-level checks take the routed netlist instead with `NETLIST=routed`
 Build products go to `build/`. `make ci` needs about 10 GB of free disk for
 its simulator builds. The runs outside CI are `perf`, `accuracy`,
 `equivalence`, `synth`, `pnr`, `gate-smoke` and `gate-xcheck`.
-`.ci/run` took 2,258 s (38 minutes) on a clean clone with an empty HOME, on an
-eight-core machine that also built and ran the gate-level smoke case during
-its last twenty minutes. The specification aims at half an hour (known
-issues).
+
+`make ci` runs the unit and top-level tests once, in the coverage builds, and
+runs the proofs beside the simulations. Every simulator build compiles through
+ccache, with its cache in `build/ccache`, so an object whose generated C++ has
+not changed is taken from the cache. The mutation check gains most from this,
+because each of its copies differs from the RTL in one line.
+
+The following table gives the processor time (user and system) of each CI
+target, measured with `JOBS=4` on an eight-core machine that other builds
+kept at a load average of 20 to 55. The wall-clock times of
+that machine do not represent an idle one and are not given.
+
+| Target                       | Processor time |
+|------------------------------|----------------|
+| `lint`                       | 5 s            |
+| `elab`                       | 12 s           |
+| `sw-check` and `model-tests` | 2 s            |
+| `formal`                     | 518 s          |
+| `coverage`                   | 1,810 s        |
+| `mutants`                    | 3,020 s        |
+| `params`                     | 542 s          |
+| Total                        | 5,909 s        |
+
+From these figures `make ci` is estimated at about 19 minutes on eight idle
+cores and 55 minutes on two, against the specification's aim of half an
+hour. No whole `.ci/run` of the current flow has been timed.
 
 ### Layout setup
 
@@ -241,10 +263,10 @@ hang.
   three frames accepted behind a held output from the release of a channel
   slot at the end of its frame's final pass (the Kinvara-LDPC Architecture,
   section 6.3), because the interface fixes only the lower bound.
-- `.ci/run` takes about 38 minutes against the specification's aim of half an
-  hour. The mutation check alone builds 30 testbenches, and the parameter
-  builds and the coverage run repeat the top-level cases, so a shorter run
-  would mean fewer seeds or builds in CI.
+- The CI time of the Build and test section is an estimate from processor
+  times, because the machine was shared with other builds when it was
+  measured. `coverage` and `mutants` take most of it. The top-level cases run
+  about twice as slowly in the coverage build as in the plain one.
 - No top-level case reaches a counter wrap at 2^32, because the counters
   are read-only and about 10^10 bus cycles would be needed.
 - `test_access_timing` checks the one-cycle bound on host accesses to the
