@@ -125,7 +125,7 @@ module kvr_bps_derot
   // The fold holds only while COS[k + B] = -SIN[k] and SIN[k + B] = COS[k]
   // for every entry, so elaboration stops on a table that breaks it.
   if (!fold_matches_table()) begin : g_bad_fold
-    $error("kvr_bps_derot: the cosine table does not fold into one quarter turn");
+    $fatal(1, "kvr_bps_derot: the cosine table does not fold into one quarter turn");
   end
 
   // ===========================================================================

@@ -145,9 +145,6 @@ module kvr_bps_ingest
   // Burst position
   // ===========================================================================
 
-  logic [  HalfWidth-1:0] half_q;
-  logic [PeriodWidth-1:0] period_q;
-  logic [  JumpWidth-1:0] jump_q;
   logic [  SeedWidth-1:0] lfsr_x_q;
   logic [  SeedWidth-1:0] lfsr_y_q;
   logic [  LeadWidth-1:0] lead_q;
@@ -163,10 +160,10 @@ module kvr_bps_ingest
 
   // lead_q counts the slots of the burst and stops at 2N + 1, where retiring
   // begins. Every field below belongs to a slot after the first.
-  assign emit         = !new_burst && (lead_q >= LeadWidth'(half_q));
-  assign centre_start = !new_burst && (lead_q == LeadWidth'(half_q));
-  assign retire       = !new_burst && (lead_q > {half_q, 1'b0});
-  assign pilot        = emit && (period_q != '0) && (pilot_phase_q == '0);
+  assign emit         = !new_burst && (lead_q >= LeadWidth'(regs_i.half_window));
+  assign centre_start = !new_burst && (lead_q == LeadWidth'(regs_i.half_window));
+  assign retire       = !new_burst && (lead_q > {regs_i.half_window, 1'b0});
+  assign pilot        = emit && (regs_i.period != '0) && (pilot_phase_q == '0);
   assign last_flush   = flush_issue && (flush_left_q == HalfWidth'(1));
 
   assign pilot_phase_next = pilot_phase_q + 1'b1;
@@ -179,7 +176,7 @@ module kvr_bps_ingest
     if (!rst_ni) begin
       flush_left_q <= '0;
     end else if (state_d == StFlush && state_q != StFlush) begin
-      flush_left_q <= new_burst ? regs_i.half_window : half_q;
+      flush_left_q <= regs_i.half_window;
     end else if (flush_issue) begin
       flush_left_q <= flush_left_q - 1'b1;
     end
@@ -187,18 +184,12 @@ module kvr_bps_ingest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_q        <= HalfWidth'(1);
-      period_q      <= '0;
-      jump_q        <= '0;
       lfsr_x_q      <= '0;
       lfsr_y_q      <= '0;
       lead_q        <= '0;
       index_q       <= '0;
       pilot_phase_q <= '0;
     end else if (new_burst) begin
-      half_q        <= regs_i.half_window;
-      period_q      <= regs_i.period;
-      jump_q        <= regs_i.jump;
       lfsr_x_q      <= regs_i.seed_x;
       lfsr_y_q      <= regs_i.seed_y;
       lead_q        <= LeadWidth'(1);
@@ -212,7 +203,7 @@ module kvr_bps_ingest
         if (index_q != IndexMax) begin
           index_q <= index_q + 1'b1;
         end
-        pilot_phase_q <= (pilot_phase_next == period_q) ? '0 : pilot_phase_next;
+        pilot_phase_q <= (pilot_phase_next == regs_i.period) ? '0 : pilot_phase_next;
       end
       if (pilot) begin
         lfsr_x_q <= lfsr_step(lfsr_x_q);
@@ -253,7 +244,7 @@ module kvr_bps_ingest
       slot_q.slot.sym_valid   <= beat_fire;
       slot_q.slot.first       <= new_burst;
       slot_q.slot.retire      <= retire;
-      slot_q.slot.half_window <= new_burst ? regs_i.half_window : half_q;
+      slot_q.slot.half_window <= regs_i.half_window;
       slot_q.slot.ctl.emit    <= emit;
       slot_q.slot.ctl.start   <= centre_start;
       slot_q.slot.ctl.last    <= last_flush;
@@ -261,7 +252,7 @@ module kvr_bps_ingest
       slot_q.slot.ctl.quad_x  <= lfsr_x_q[QuadWidth-1:0];
       slot_q.slot.ctl.quad_y  <= lfsr_y_q[QuadWidth-1:0];
       slot_q.slot.ctl.index   <= index_q;
-      slot_q.slot.ctl.jump    <= jump_q;
+      slot_q.slot.ctl.jump    <= regs_i.jump;
     end
   end
 
@@ -328,6 +319,10 @@ module kvr_bps_ingest
   a_half_window_range :
   assert property (disable iff (!rst_ni) new_burst |-> regs_i.half_window != '0
       && regs_i.half_window <= HalfWidth'(Cfg.MaxHalfWindow));
+
+  // The burst reads its registers from the CSR shadow while busy
+  a_regs_held :
+  assert property (disable iff (!rst_ni) stat_q.busy |-> $stable(regs_i));
 `endif
 
 endmodule

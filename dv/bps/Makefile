@@ -34,8 +34,9 @@ SOURCES         := $(wildcard $(ROOT)/rtl/kvr_bps_*.sv $(ROOT)/rtl/kvr_bps_*.svh
                    $(RTL_F) $(wildcard $(BPS)/tb/*.sv $(BPS)/tb/*.f $(BPS)/tb/*.vlt) \
                    $(wildcard $(ROOT)/dv/tb/kvr_tb_pkg.sv $(ROOT)/dv/tb/kvr_axi*.sv $(ROOT)/dv/tb/kvr_tb_watchdog.sv)
 
-# Design warnings belong to lint, so they do not stop a test build
-VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal \
+# Design warnings belong to lint, so they do not stop a test build. An
+# elaboration $fatal of the design still does.
+VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL \
                    --x-assign unique --x-initial unique --timescale 1ns/1ps \
                    --top-module kvr_bps_tb -j $(BUILD_JOBS)
 

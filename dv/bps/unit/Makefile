@@ -27,7 +27,7 @@ FAULTS := \
 field = $(patsubst $(1)%,%,$(filter $(1)%,$(subst _, ,$(2))))
 
 # Design warnings belong to lint, so they do not stop a testbench build
-VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(JOBS)
 
 COMMON_SOURCES := $(HERE)/kvr_bps_unit.f $(HERE)/tb.vlt \
