@@ -367,8 +367,8 @@ CAP               [15:8]   PER_CYCLE        G
 CAP               [19:16]  SAMPLE_WIDTH     W
 CAP               [23:20]  DIST_WIDTH       D
 CAP               [29:24]  MAX_HALF_WINDOW  N_max
-HALF_WINDOW       [5:0]    N                Stores bits [5:0] of the written
-                                            value limited to 1 to N_max
+HALF_WINDOW       [5:0]    N                Bits [5:0] of the written value,
+                                            then limited to 1 to N_max
 PILOT_PERIOD      [15:0]   K
 PILOT_SEED        [14:0]   SEED_X           Seed of the X pilot register
 PILOT_SEED        [30:16]  SEED_Y           Seed of the Y pilot register

@@ -377,9 +377,6 @@ The following table lists what the cases leave out and why.
 ==========================================  =====================================
 Item                                        Reason
 ==========================================  =====================================
-HALF_WINDOW writes of 64 and above          The field text allows two readings
-                                            (limit the value, or limit bits
-                                            [5:0]), which differ only there
 Same-cycle EVENT read and new event, full   The scripts cannot place a register
 FIFO with a read, STATUS set with W1C,      access in a given cycle of the
 CNT_CLEAR with an increment, counter read   datapath, so these orders are not

@@ -260,7 +260,8 @@ def short_bursts(args, rng):
 def half_window_limits(args, rng):
     c = Case(args.cfg, 'N = 1 and N = N_max, and limits of written values')
     nmax = args.cfg.max_half_window
-    for written, stored in ((0, 1), (40, nmax), (63, nmax), (nmax, nmax), (1, 1)):
+    for written, stored in ((0, 1), (40, nmax), (63, nmax), (nmax, nmax), (1, 1), (0x42, 2),
+                            (0x100, 1)):
         c.write(HALF_WINDOW, written)
         c.read(HALF_WINDOW, stored)
         require(km.limit_half_window(args.cfg, written) == stored, 'limit')
