@@ -338,13 +338,59 @@ BR-3   ``xy_phase`` and ``accuracy``
 BR-4   ``short_bursts`` and ``full_scale_noise``, the latter also at
        ``b32_g16_w10_d7_n31``
 BR-5   ``half_window_limits`` and ``short_bursts`` at ``b16_g8_w8_d6_n31``
-       (N = 1, C = 2, back-to-back slots). The unit test of the window and the
-       formal build are not part of this plan.
+       (N = 1, C = 2, back-to-back slots), and the window unit cases
+       ``half_window_1`` and ``back_to_back`` at the same build
 BR-6   ``start_after_gap``, also at ``b16_g8_w8_d6_n31``
 BR-7   ``quarter_slips``, ``event_overflow`` and ``eighth_steps``
 =====  ===========================================================================
 
-7. Results
+7. Unit testbenches
+===================
+
+The metric and the window have testbenches of their own in ``dv/bps/unit``,
+run by ``make bps-test``. A generator writes the stimulus and the values that
+the reference model expects, and the testbench drives the unit at full rate
+with slot requests every C cycles and compares every output. The following
+table lists the cases and the builds.
+
+==========  ================================================  ====================
+Unit        Cases                                             Builds
+==========  ================================================  ====================
+metric      ``worked_example``, ``random``, ``full_scale``,   default,
+            ``zero``, ``boundary``, ``gaps``                  ``b16_g8_w8_d6_n31``,
+                                                              ``b32_g8_w10_d6_n31``
+window      ``truncated``, ``back_to_back``, ``ties``,        default,
+            ``half_window_1``, ``half_window_max``,           ``b16_g8_w8_d6_n31``,
+            ``saturation``, ``random_bursts``                 ``b32_g8_w8_d7_n31``
+==========  ================================================  ====================
+
+``make -C dv/bps/unit faults`` applies four deliberate test faults to copies of
+the units (distance shift, rotation width, sum width, history depth) and
+checks that each one fails.
+
+8. Mutants
+==========
+
+The block has its own table of 30 one-line faults, ``dv/mutants/bps_mutants.tsv``,
+drawn by ``dv/mutants/draw.py --block bps`` with 15 rows in control units
+(``kvr_bps_csr``, ``kvr_bps_ingest``, ``kvr_bps_egress``, ``kvr_bps_track``)
+and 15 in datapath units (``kvr_bps_metric``, ``kvr_bps_window``,
+``kvr_bps_derot``). Each row runs the top-level case set of ``make bps-test``
+on a copy with its fault, and ``make bps-mutants`` runs the whole table. The
+first draw had a row in the elaboration check of the cosine fold, which does
+not build, so it left the table and one datapath row was drawn in its place.
+
+In the last full run 24 of the first 30 rows were killed. Two survivors
+(rows 6 and 13, the reset and the hold of the register shadow) showed that the
+ingest unit kept its own copy of the burst's registers, so the shadow was never
+read. The ingest unit now reads the shadow for the whole burst, and both rows
+are killed. The three rows that no test can kill are listed in
+``dv/mutants/bps_waivers.tsv`` with their reasons. Rows 16 and 29 are
+equivalent, which ``make bps-equivalence`` proves with eqy. Row 24 changes the
+reset value of a flag that every burst start rewrites before it is read, and
+it is waived.
+
+9. Results
 ==========
 
 The following table gives the figures of the last runs of the performance and
@@ -369,8 +415,8 @@ fixed-point model gives the same ratio as the RTL in both builds. The design
 that decided the rounded point made 1.139e-2 in the default build and missed
 the limit.
 
-8. Not tested
-=============
+10. Not tested
+==============
 
 The following table lists what the cases leave out and why.
 
@@ -386,4 +432,8 @@ in the cycle of a first beat                and burst starts apart.
 Counter wrap at 2^32                        Needs 2^32 events
 N_max of 7 and 15                           Legal but outside the builds the
                                             project keeps
+Reset in mid-run in the unit testbenches    Reset under traffic is covered at the
+                                            top level (``reset_traffic``)
+Coverage, formal proofs and layout of the   Not yet run for the block
+block
 ==========================================  =====================================
