@@ -6,6 +6,12 @@
 
 # Kinvara-LDPC
 
+This repository holds two blocks of one test chip, each with its own top, file
+list, documents and make targets, and each usable without the other: the
+Kinvara-LDPC decoder, described first, and the carrier recovery block
+Kinvara-BPS, described in its own section at the end. They share only the RAM
+and clock-gate wrappers and the bus-functional models of the testbenches.
+
 Kinvara-LDPC is a layered weighted min-sum LDPC decoder IP in SystemVerilog.
 It decodes quasi-cyclic codes that are loaded at run time, with a learned
 weight and offset for every base-graph edge and every iteration, on 128 lanes
@@ -90,7 +96,7 @@ ccache and NumPy and runs `make ci`.
 | `make coverage`    | Line and branch coverage by `verilator_coverage` and lcov, and the test plan's cover points |
 | `make mutants`     | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`              |
 | `make params`      | Parameter builds, each with multi-frame bit-exact cases, the weighting and ingest sweeps and the register map |
-| `make ci`          | `lint`, `elab`, `test`, `formal`, `coverage`, `mutants` and `params`, as run by `.ci/run`, with the unit and top-level tests run in the coverage builds |
+| `make ci`          | `lint`, `elab`, `test`, `formal`, `coverage`, `mutants` and `params`, with the unit and top-level tests run in the coverage builds, and the Kinvara-BPS targets `bps-lint`, `bps-elab`, `bps-test` and `bps-mutants`, as run by `.ci/run` |
 | `make perf`        | Throughput case, cycles per back-to-back frame                      |
 | `make accuracy`    | Frame error rate against the floating-point model                   |
 | `make equivalence` | eqy and Yosys proofs of the mutants that no test can kill           |
@@ -276,3 +282,147 @@ hang.
   in one decode are checked only as a total, at the ports and with the
   stream traffic switched off. No cycle bound is checked for host weight
   accesses, for which the specification gives none.
+
+# Kinvara-BPS
+
+Kinvara-BPS is the carrier recovery companion of the decoder and is usable
+without it. It recovers the carrier phase of dual-polarization 64-QAM symbols
+by blind phase search, detects and corrects cycle slips with pilot symbols and
+flags likely slip positions. It has its own top (`kvr_bps_top`), file list
+(`rtl/kvr_bps_top.f`) and make targets, and it shares only the RAM and
+clock-gate wrappers with the decoder.
+
+```
+           s_axil                                              irq_o
+             |                                                   ^
+   +---------v---------------------------------------------------+----+
+   |                           kvr_bps_csr                            |
+   +------+----------------------------------^---------------^--------+
+          | registers                        | activity      | checks
+          v                                  |               |
+   +----------------+  slots   +----------------+   +----------------+
+   | kvr_bps_ingest |--------->| kvr_bps_metric |   |                |
+   +----------------+    |     +----------------+   |                |
+     ^        ^          |             | distances  |                |
+     |        |          |             v            |                |
+ s_axis       |          |     +----------------+   |                |
+              |          |     | kvr_bps_window |   | kvr_bps_derot  |
+              |          |     +----------------+   |                |
+              |          |             | estimates  |                |
+              |          |             v            |                |
+              |          |     +----------------+   |                |
+              |          |     | kvr_bps_track  |-->|                |
+              |          |     +----------------+   |                |
+              |          +------------------------->|                |
+              |            symbols                  +----------------+
+              |                                             | beats
+              |  credits   +----------------+               |
+              +------------| kvr_bps_egress |<--------------+
+                           +----------------+
+                                   |
+                                   v m_axis
+```
+
+## Features
+
+- Blind phase search over B = 32 test phases in one quadrant (16 or 64 by
+  build), G = 8 of them per cycle, so one DP symbol is taken every B / G
+  cycles (80 MSym/s at 320 MHz in the default build).
+- Each polarization is estimated on its own, so an arbitrary phase between X
+  and Y costs nothing.
+- Window of 2N + 1 symbols with N from 1 to 31 at run time, truncated at the
+  ends of a burst and never spanning two bursts.
+- Unwrapping with a jump flag against a run-time threshold, and pilots every K
+  symbols from two 15-bit LFSRs for acquisition of the absolute quadrant and
+  for cycle-slip correction, with an event FIFO and per-polarization slip
+  counters.
+- Output of the derotated symbol, its 64-QAM decisions, its phase index and
+  its flags, with the burst marks of the input.
+- 32-bit AXI4-Lite control, 64-bit AXI4-Stream input and output, one
+  interrupt. Registers written during a burst take effect at the next burst.
+- One configuration struct. TestPhases, PhasesPerCycle, SampleWidth (8 to 10),
+  DistWidth (5 to 7) and MaxHalfWindow are build parameters.
+
+The Kinvara-BPS Interface Specification describes the ports, registers and
+arithmetic, the Kinvara-BPS Architecture the design, the Kinvara-BPS Design
+Review the review findings and the Kinvara-BPS Test Plan the tests.
+
+## Build and test
+
+The block's targets are listed below. `make ci` runs `bps-lint`, `bps-elab`,
+`bps-test` and `bps-mutants`.
+
+| Command             | What it runs                                                        |
+|---------------------|---------------------------------------------------------------------|
+| `make bps-lint`     | Verilator `-Wall` and slang on the default build                    |
+| `make bps-elab`     | Yosys check for latches, loops, undriven and multiply driven nets   |
+| `make bps-test`     | Unit testbenches of the metric and window, model self-tests and the top-level cases |
+| `make bps-params`   | Six parameter builds covering every tested value, each bit-exact on a short case list |
+| `make bps-mutants`  | The 30 one-line RTL faults of `dv/mutants/bps_mutants.tsv`          |
+| `make bps-perf`     | Cycles per back-to-back 4,096-symbol burst                          |
+| `make bps-accuracy` | Symbol error ratio against the floating-point BPS                   |
+| `make bps-synth`    | Flat synthesis and timing of the default build, and cells per unit  |
+
+## Measured results
+
+The following table lists the targets and the make target that measured each.
+
+| Result                                                        | Target          | Measured        | Measured by         |
+|---------------------------------------------------------------|-----------------|-----------------|---------------------|
+| Cycles per back-to-back 4,096-symbol burst, N = 15, K = 32    | at most 16,460  | 16,444          | `make bps-perf`     |
+| Symbol error ratio at the float model's 1e-2 (22.55 dB Es/N0) | at most 1.100e-2 | 1.020e-2       | `make bps-accuracy` |
+| Standard cells in the default build, macros apart             | at most 30,000  | 27,925          | `make bps-synth`    |
+| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,683 ps       | `make bps-synth`    |
+
+The floating-point BPS fails 9.998e-3 of the 262,144 symbols of 64 bursts at
+22.55 dB with a linewidth-symbol-time product of 2e-5, and the RTL fails
+1.020e-2 of them, bit-exact with the fixed-point model. The synthesis has six
+register-file macros (four for the distance history, one each for the symbol
+store and the output FIFO). The hierarchical run of the same build splits the
+cells as the following table shows. It keeps every unit boundary, so its total
+is higher than the flat figure.
+
+| Unit           | Cells  |
+|----------------|--------|
+| kvr_bps_metric | 13,924 |
+| kvr_bps_derot  |  6,622 |
+| kvr_bps_window |  5,858 |
+| kvr_bps_csr    |  3,231 |
+| kvr_bps_ingest |  1,007 |
+| kvr_bps_egress |    853 |
+| kvr_bps_track  |    367 |
+| Total, hierarchical | 31,862 |
+| Flat run       | 27,925 |
+
+## Known issues
+
+Every item below has a line and a reason. None is a known data corruption or
+hang.
+
+- Coverage, formal proofs and a layout of the block have not been run yet.
+  The Kinvara-BPS Architecture names the properties for the proof (every
+  accepted symbol leaves once and in order, no FIFO overflow, the credit
+  count, input progress with the output ready), and the formal build
+  (B = 16, G = 8, MaxHalfWindow = 3) is legal and lint-clean.
+- Mutant row 24 of `dv/mutants/bps_mutants.tsv` survives every test and is
+  waived. It changes the reset value of the derotator's acquisition flag,
+  which the first centre of every burst rewrites before it is read, and the
+  first centre after reset always starts a burst. Rows 16 and 29 survive as
+  well and are proved equivalent by `make bps-equivalence`.
+- `s_axis_tready` has a combinational path from `s_axis_tvalid` and
+  `s_axis_tuser`, because a start mark that arrives while a burst is open
+  must not be accepted before the flush. Every other output is driven from a
+  register.
+- Same-cycle orders on the register block (an EVENT read with a new event, a
+  full event FIFO with a read, a STATUS set with its clear, CNT_CLEAR with an
+  increment, a write whose response falls in the cycle of a first beat) are
+  specified but not forced by the top-level cases, because a script cannot
+  place a register access in a given cycle of the datapath.
+- No case reaches a counter wrap at 2^32, and the builds with MaxHalfWindow 7
+  and 15 are legal but not tested. The case `decision_boundaries` is not run
+  at `b64_g16_w8_d7_n3`, where a window of seven symbols cannot hold the
+  planned phase index against its inputs.
+- The output decisions are taken from the full-precision derotation, so a
+  LEVEL field can differ from the level of the rounded output symbol within
+  half a unit of a decision boundary. Deciding the rounded point gave a symbol
+  error ratio of 1.139e-2, above the limit of 1.100e-2 (`make bps-accuracy`).
