@@ -207,6 +207,13 @@ hang.
   and none was smaller in the flat synthesis. The only change found that
   comes near 700 stores the weighted C2V magnitude, which the compressed
   message storage of the specification rules out.
+- The register block is split into its bus, profile table, job queue and
+  counter modules. The flat ZMax 32 synthesis gave 53,779 cells after the
+  split against 51,983 just before it, while the netlists before technology
+  mapping differ by three gates. Logic-neutral changes of the source (the
+  order of two sections, the name of one wire) move the mapped figure by
+  several hundred cells, so the difference is taken as mapping noise. The
+  ZMax 128 figures of `make synth` are those of the RTL before the split.
 - A one-stage rotator fed straight from the APP memory, with the APP read
   moved two cycles later, was smaller only with each rotation level kept as
   its own module, because flat synthesis grows that network. It also changes
@@ -230,10 +237,11 @@ hang.
   past 40,000 cells. The synthesis step of `make -C syn pnr ZMAX=16` gave
   42,437 cells, so ZMax 16 is still above that size and a unit-by-unit layout
   is the other choice.
-- The gate-level checks ran on the synthesized ZMax 32 netlist of the current
-  RTL (52,591 cells), not on a routed one. `make gate-xcheck` passed, with
-  every listed control output known for 400 cycles after reset, and
-  `make gate-smoke` passed its case. The smoke build uses simple models of
+- The gate-level checks ran on synthesized ZMax 32 netlists, not on a routed
+  one. `make gate-xcheck` passed on the netlist of the current RTL (53,779
+  cells), with every listed control output known for 400 cycles after reset
+  and every clock-gate test enable tied to 0. `make gate-smoke` passed its
+  case on the netlist of the earlier RTL (52,591 cells) and was not repeated. The smoke build uses simple models of
   three sequential cells (`DFFHQx4`, `DFFASRHQNx1`, `ICGx1`), because Verilator
   passes data through two of the library's flop models on one clock edge. The
   Icarus check uses the library models.
