@@ -51,7 +51,14 @@ module kvr_ram_tiled #(
   assign waddr_tile = waddr_full[TileAddrWidth-1:0];
   assign raddr_row  = (Rows > 1) ? raddr_full[FullAddrWidth-1:TileAddrWidth] : '0;
   assign waddr_row  = (Rows > 1) ? waddr_full[FullAddrWidth-1:TileAddrWidth] : '0;
-  assign wdata_pad  = PadWidth'(wdata_i);
+
+  // Bits past Width repeat the data rather than zeros, since every constant
+  // macro pin gets its own tie cell in the flow. The read path drops them.
+  always_comb begin
+    for (int index = 0; index < PadWidth; index++) begin
+      wdata_pad[index] = wdata_i[index%Width];
+    end
+  end
 
   // ===========================================================================
   // Tiles
