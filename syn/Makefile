@@ -7,6 +7,7 @@ ROOT    := $(abspath ..)
 BUILD   ?= $(ROOT)/build/synth
 ZMAX    ?= 128
 PYTHON  ?= python3
+CORES   ?= 4
 
 NICKNAME := kvr_top_z$(ZMAX)
 FLOW_DIR := asap7/$(NICKNAME)/base
@@ -19,10 +20,11 @@ UNITS    := $(BUILD)/units
 UNIT_KEEP_SIZE ?= 0
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-         DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(BUILD) ZMAX=$(ZMAX)
+         DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(BUILD) ZMAX=$(ZMAX) \
+         NUM_CORES=$(CORES)
 
 ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) \
+               DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) NUM_CORES=$(CORES) \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
 .PHONY: synth synth-flat synth-units report pnr pnr-report check-flow
