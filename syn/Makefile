@@ -27,7 +27,7 @@ ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) NUM_CORES=$(CORES) \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
-.PHONY: synth synth-flat synth-units report pnr pnr-report check-flow
+.PHONY: synth synth-flat synth-units report pnr pnr-report pnr-drc check-flow
 
 # One flow run at a time, for memory
 .NOTPARALLEL:
@@ -68,3 +68,9 @@ pnr: synth-flat
 
 pnr-report:
 	$(PYTHON) $(SYN)/report.py layout --reports $(REPORTS) --logs $(LOGS)
+
+# Census of the last detailed-routing DRC report, for example after a run with
+# DETAILED_ROUTE_END_ITERATION=1
+pnr-drc: check-flow
+	$(ORFS) run RUN_SCRIPT=$(SYN)/instances.tcl RUN_LOG_NAME_STEM=5_instances
+	$(PYTHON) $(SYN)/report.py drc --reports $(REPORTS)

@@ -5,8 +5,10 @@
 
 import argparse
 import json
+import math
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
@@ -273,6 +275,117 @@ def layout_summary(args):
     row("core area (um2)", float(final["finish__design__core__area"]))
 
 
+# =============================================================================
+# DRC census
+# =============================================================================
+
+DRC_BOX = re.compile(r"\s+bbox = \( *(-?[\d.]+), *(-?[\d.]+) *\) - "
+                     r"\( *(-?[\d.]+), *(-?[\d.]+) *\) on Layer (\S+)")
+DISTANCE_BINS = (0.5, 1.0, 2.0, 3.0, 5.0, 10.0, 20.0, float("inf"))
+GRID_STEP = 2.0
+SEARCH_RINGS = 8
+
+
+def markers(path):
+    found = []
+    rule = None
+    for line in read(path).splitlines():
+        if line.startswith("violation type: "):
+            rule = line.split(": ", 1)[1].strip()
+        elif match := DRC_BOX.fullmatch(line):
+            if rule is None:
+                fail(f"marker without a rule in {path}")
+            x0, y0, x1, y1 = map(float, match.group(1, 2, 3, 4))
+            found.append((rule, match.group(5), (x0 + x1) / 2, (y0 + y1) / 2))
+            rule = None
+        elif not DRC_DETAIL.fullmatch(line):
+            fail(f"unparsed line in {path}: {line!r}")
+    return found
+
+
+def instances(path):
+    macros, cells = [], []
+    for line in read(path).splitlines():
+        fields = line.split()
+        if len(fields) != 7:
+            fail(f"unparsed line in {path}: {line!r}")
+        name, master, kind = fields[:3]
+        box = tuple(map(float, fields[3:]))
+        (macros if kind == "BLOCK" else cells).append((name, master, box))
+    if not cells or not macros:
+        fail(f"no cells or no macros in {path}")
+    return macros, cells
+
+
+def distance(x, y, box):
+    return math.hypot(max(box[0] - x, 0.0, x - box[2]), max(box[1] - y, 0.0, y - box[3]))
+
+
+def cell_type(name, master):
+    if name.startswith("hold"):
+        return "hold buffer"
+    return re.sub(r"(x\d+\w*)?_ASAP7_75t_\w+$", "", master)
+
+
+def distance_bin(value):
+    return next(limit for limit in DISTANCE_BINS if value <= limit)
+
+
+def nearest_cell(grid, x, y):
+    column, row = int(x // GRID_STEP), int(y // GRID_STEP)
+    best, best_distance = None, float("inf")
+    for ring in range(SEARCH_RINGS):
+        for i in range(column - ring, column + ring + 1):
+            for j in range(row - ring, row + ring + 1):
+                if max(abs(i - column), abs(j - row)) != ring:
+                    continue
+                for cell in grid.get((i, j), ()):
+                    value = distance(x, y, cell[2])
+                    if value < best_distance:
+                        best, best_distance = cell, value
+        if best is not None and best_distance <= ring * GRID_STEP:
+            break
+    return best
+
+
+def drc_census(args):
+    found = markers(args.reports / "5_route_drc.rpt")
+    macros, cells = instances(args.reports / "5_instances.txt")
+    grid = {}
+    for cell in cells:
+        x0, y0, x1, y1 = cell[2]
+        for i in range(int(x0 // GRID_STEP), int(x1 // GRID_STEP) + 1):
+            for j in range(int(y0 // GRID_STEP), int(y1 // GRID_STEP) + 1):
+                grid.setdefault((i, j), []).append(cell)
+
+    rules, types, bins = Counter(), Counter(), Counter()
+    for rule, layer, x, y in found:
+        rules[rule, layer] += 1
+        cell = nearest_cell(grid, x, y)
+        types[cell_type(cell[0], cell[1]) if cell else "no cell nearby"] += 1
+        bins[distance_bin(min(distance(x, y, macro[2]) for macro in macros))] += 1
+
+    placed, placed_bins = Counter(), Counter()
+    for name, master, box in cells:
+        placed[cell_type(name, master)] += 1
+        x, y = (box[0] + box[2]) / 2, (box[1] + box[3]) / 2
+        placed_bins[distance_bin(min(distance(x, y, macro[2]) for macro in macros))] += 1
+
+    print(f"{'violations':<32}{len(found):>16}")
+    print(f"\n{'rule':<24}{'layer':<8}{'count':>16}")
+    for (rule, layer), count in rules.most_common():
+        print(f"  {rule:<22}{layer:<8}{count:>16}")
+    print(f"\n{'nearest cell type':<32}{'count':>16}{'placed':>10}")
+    for kind, count in types.most_common(args.top):
+        print(f"  {kind:<30}{count:>16}{placed[kind]:>10}")
+    print(f"\n{'distance to a macro (um)':<32}{'count':>16}{'placed':>10}")
+    low = 0.0
+    for limit in DISTANCE_BINS:
+        label = f"{low:g} to {limit:g}" if limit != float("inf") else f"over {low:g}"
+        print(f"  {label:<30}{bins[limit]:>16}{placed_bins[limit]:>10}")
+        low = limit
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -283,12 +396,17 @@ def main():
     layout = commands.add_parser("layout")
     layout.add_argument("--reports", required=True, type=Path)
     layout.add_argument("--logs", required=True, type=Path)
+    drc = commands.add_parser("drc")
+    drc.add_argument("--reports", required=True, type=Path)
+    drc.add_argument("--top", default=15, type=int)
     args = parser.parse_args()
 
     if args.command == "synth":
         synth_summary(args)
-    else:
+    elif args.command == "layout":
         layout_summary(args)
+    else:
+        drc_census(args)
 
 
 if __name__ == "__main__":
