@@ -7,6 +7,7 @@ ROOT    := $(abspath ..)
 BUILD   ?= $(ROOT)/build/synth
 ZMAX    ?= 128
 PYTHON  ?= python3
+CORES   ?= 4
 
 NICKNAME := kvr_top_z$(ZMAX)
 FLOW_DIR := asap7/$(NICKNAME)/base
@@ -19,13 +20,14 @@ UNITS    := $(BUILD)/units
 UNIT_KEEP_SIZE ?= 0
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-         DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(BUILD) ZMAX=$(ZMAX)
+         DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(BUILD) ZMAX=$(ZMAX) \
+         NUM_CORES=$(CORES)
 
 ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) \
+               DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) NUM_CORES=$(CORES) \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
-.PHONY: synth synth-flat synth-units report pnr pnr-report check-flow bps-synth
+.PHONY: synth synth-flat synth-units report pnr pnr-report pnr-drc check-flow bps-synth
 
 # One flow run at a time, for memory
 .NOTPARALLEL:
@@ -67,6 +69,12 @@ pnr: synth-flat
 pnr-report:
 	$(PYTHON) $(SYN)/report.py layout --reports $(REPORTS) --logs $(LOGS)
 
+# Census of the last detailed-routing DRC report, for example after a run with
+# DETAILED_ROUTE_END_ITERATION=1
+pnr-drc: check-flow
+	$(ORFS) run RUN_SCRIPT=$(SYN)/instances.tcl RUN_LOG_NAME_STEM=5_instances
+	$(PYTHON) $(SYN)/report.py drc --reports $(REPORTS)
+
 # =============================================================================
 # Kinvara-BPS synthesis and timing
 # =============================================================================
@@ -74,7 +82,7 @@ pnr-report:
 BPS_FLOW_DIR := asap7/kvr_bps_top/base
 
 ORFS_BPS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(SYN)/bps_config.mk WORK_HOME=$(BUILD)
+             DESIGN_CONFIG=$(SYN)/bps_config.mk WORK_HOME=$(BUILD) NUM_CORES=$(CORES)
 
 bps-synth: check-flow
 	$(ORFS_BPS) synth
