@@ -141,14 +141,17 @@ hour. No whole `.ci/run` of the current flow has been timed.
 ### Layout setup
 
 `syn/config.mk` sizes the core for 40% utilization at an aspect ratio of 1
-with a 2 um margin. In the layout run listed under known issues this gave a
-core of 55,610 square micrometres for 22,426 square micrometres of cells and
-macros at ZMax 32, and the low utilization leaves routing room around the
-macros. The placement density of 0.60 is the platform default. The macro halo
-is 2 um instead of the platform's 10 um, because a 10 um ring around each
-macro would block most of the core. `make pnr` ends with a report
-of routed and unrouted nets, router DRC violations, worst and total negative
-setup and hold slack at the WC and BC corners, cells, macros and core area.
+with a 2 um margin, which gives a core of 55,610 square micrometres at ZMax 32.
+The placement density of 0.60 is the platform default. The macro halo is 2 um
+instead of the platform's 10 um, because a 10 um ring around each macro would
+block most of the core. The register-file write masks follow the write enable
+and spare macro data columns repeat the data bits, so only 28 macro address
+pins are tied to a constant. The flow runs on four threads (`CORES` in
+`syn/Makefile`). `make pnr` ends with a report of routed and unrouted nets,
+router DRC violations, worst and total negative setup and hold slack at the
+WC and BC corners, cells, macros and core area, and `make -C syn pnr-drc`
+counts the router's DRC markers by rule, nearest cell type and distance to a
+macro.
 
 ## Measured results
 
@@ -218,25 +221,33 @@ hang.
   moved two cycles later, was smaller only with each rotation level kept as
   its own module, because flat synthesis grows that network. It also changes
   the pipeline, so it has not been taken.
-- `make pnr` has not reached a routed layout at ZMax 32 in two attempts, so
-  the layout criteria of a release are not met. The second run, on the
-  current RTL (52,591 cells and 39 macros after synthesis), placed the design
-  with no global-route overflow and +1,225 ps of setup slack at the WC corner
-  after global routing. The flow's hold repair added 1,610 buffers, its worst
-  endpoints being data inputs of the APP and ingest macros, and left +0.01 ps
-  of hold slack at WC. The first detailed-routing pass took 38 minutes and
-  left 17,261 violations, most of them end-of-line keep-out, spacing and
-  shorts on M2. The router needed up to 23.7 GB, which this eight-core
-  machine with 23 GB of memory only reached with a swap file. The second pass
-  had brought the count down to 10,006 when the run was stopped, 43 minutes
-  and 70% into that pass, to free the machine. The first attempt, on earlier
-  RTL with 59,915 cells, ended the same way after 18,118 violations in its
-  first pass. Slack at the BC corner after routing was therefore never
-  measured. A routed layout needs a run of several hours on a machine with
-  more memory, or a layout at reduced size, which the specification allows
-  past 40,000 cells. The synthesis step of `make -C syn pnr ZMAX=16` gave
-  42,437 cells, so ZMax 16 is still above that size and a unit-by-unit layout
-  is the other choice.
+- `make pnr` has not reached a routed layout at ZMax 32 in four attempts, so
+  the layout criteria of a release are not met. The first two runs (59,915
+  and 52,591 cells after synthesis) finished their first detailed-routing
+  pass with 18,118 and 17,261 violations, mostly end-of-line keep-out,
+  spacing and shorts on M2, and the second reached 10,006 when it was stopped
+  43 minutes into its second pass. Both needed up to 23.7 GB. The next two
+  runs stopped the router after its first pass (`DETAILED_ROUTE_END_ITERATION`
+  of 1, four threads) to count its markers by rule and cell with
+  `make -C syn pnr-drc`, but the router's memory grew steadily through that
+  pass, to 16.9 GB at 20% and 18.7 GB when the run was stopped, and neither
+  run reached its report. The progress lines showed no violation at 10% and
+  20% of the pass. Nearly all of the router's shapes (3.56 million of 3.67
+  million on V1) are the power-rail vias of M1 and M2, whose number grows
+  with the core area, so a smaller core at a higher utilization is the next
+  step. Those runs had 72,553 cells after placement (5,384 of them taps),
+  +1,225 ps of setup slack after global routing with no overflow, and -13 ps
+  of hold slack at the worst corner (flow metric). An RTL change took the
+  tie cells on macro pins from 2,235, most of them on write masks, to 28 on
+  address bits (counted after the floorplan), but no run has reached detailed
+  routing since. The macro LEF pins sit on M4 tracks after placement, which rules out
+  a grid mismatch. The 2 um macro halo, the 0.60 density and the
+  `ICGx1` clock-gate cell, which the platform lists as dont-use, are not
+  ruled on by a DRC count. A hierarchical or unit-by-unit layout, which the
+  specification allows past 40,000 cells, has not been tried.
+- After clock tree synthesis the clock insertion delay is 429 to 780 ps with
+  346 ps of skew, and the flow adds 9,360 hold buffers, about 1,800 of them
+  on input-port paths, against a minimum input delay of 94 ps.
 - The gate-level checks ran on synthesized ZMax 32 netlists, not on a routed
   one. `make gate-xcheck` passed on the netlist of the current RTL (53,779
   cells), with every listed control output known for 400 cycles after reset
