@@ -5,6 +5,13 @@
 module kvr_bps_tb;
 
   import kvr_bps_pkg::*;
+  import kvr_tb_pkg::tokens_t;
+  import kvr_tb_pkg::values_t;
+  import kvr_tb_pkg::split_line;
+  import kvr_tb_pkg::parse_hex;
+  import kvr_tb_pkg::parse_decimal;
+  import kvr_tb_pkg::parse_choices;
+  import kvr_tb_pkg::show;
 
   // ===========================================================================
   // Configuration
@@ -267,80 +274,12 @@ module kvr_bps_tb;
   end
 
   // ===========================================================================
-  // Script parsing
+  // Response choices
   // ===========================================================================
-
-  typedef string tokens_t[$];
-  typedef logic [63:0] values_t[$];
-
-  function automatic tokens_t split_line(string line);
-    tokens_t tokens;
-    string   word = "";
-    for (int i = 0; i < line.len(); i++) begin
-      byte character = line[i];
-      if (character == "#") break;
-      // Tab, line feed, carriage return or space
-      if (character inside {8'd9, 8'd10, 8'd13, 8'd32}) begin
-        if (word.len() != 0) tokens.push_back(word);
-        word = "";
-      end else begin
-        word = {word, string'(character)};
-      end
-    end
-    if (word.len() != 0) tokens.push_back(word);
-    return tokens;
-  endfunction
-
-  function automatic bit parse_hex(string text, output logic [63:0] value);
-    value = '0;
-    if (text.len() == 0 || text.len() > 16) return 1'b0;
-    for (int i = 0; i < text.len(); i++) begin
-      byte character = text[i];
-      logic [3:0] digit;
-      if (character >= "0" && character <= "9") digit = 4'(int'(character) - "0");
-      else if (character >= "a" && character <= "f") digit = 4'(int'(character) - "a" + 10);
-      else if (character >= "A" && character <= "F") digit = 4'(int'(character) - "A" + 10);
-      else return 1'b0;
-      value = {value[59:0], digit};
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit parse_decimal(string text, output longint unsigned value);
-    value = 0;
-    if (text.len() == 0) return 1'b0;
-    for (int i = 0; i < text.len(); i++) begin
-      byte character = text[i];
-      if (character < "0" || character > "9") return 1'b0;
-      value = value * 10 + longint'(character) - longint'("0");
-    end
-    return 1'b1;
-  endfunction
-
-  // One hex value or several joined by |, any of which passes
-  function automatic bit parse_choices(string text, output values_t values);
-    int start = 0;
-    values = {};
-    for (int i = 0; i <= text.len(); i++) begin
-      if (i == text.len() || text[i] == "|") begin
-        logic [63:0] value;
-        if (!parse_hex(text.substr(start, i - 1), value)) return 1'b0;
-        values.push_back(value);
-        start = i + 1;
-      end
-    end
-    return 1'b1;
-  endfunction
 
   function automatic bit any_match(logic [63:0] value, logic [63:0] mask, values_t choices);
     foreach (choices[i]) if ((value & mask) == (choices[i] & mask)) return 1'b1;
     return 1'b0;
-  endfunction
-
-  function automatic string show(values_t choices);
-    string text = "";
-    foreach (choices[i]) text = {text, (i == 0) ? "" : "|", $sformatf("%08h", choices[i][31:0])};
-    return text;
   endfunction
 
   // ===========================================================================
@@ -378,6 +317,7 @@ module kvr_bps_tb;
     logic     [31:0] read_data;
     logic     [ 1:0] read_resp;
     values_t         choices;
+    bit              tied;
 
     // Every command but the waits counts as stalled while it takes no step
     command_busy = !(command inside {"wait", "outwait", "inwait", "drain"});
@@ -402,7 +342,7 @@ module kvr_bps_tb;
       end
 
       "rd": begin
-        ok = tokens.size() == 5 && parse_choices(tokens[2], choices);
+        ok = tokens.size() == 5 && parse_choices(tokens[2], choices, tied) && !tied;
         for (int i = 1; i < 5 && ok; i++) if (i != 2) ok = parse_hex(tokens[i], field[i-1]);
         if (ok) begin
           u_axil.read(field[0][AxiAddrWidth-1:0], data, resp);
@@ -411,7 +351,7 @@ module kvr_bps_tb;
                             "%s: read %02h, expected data %s mask %08h resp %0d, got data %08h resp %0d",
                             where,
                             field[0][7:0],
-                            show(choices),
+                            show(choices, 8),
                             field[2][31:0],
                             field[3][1:0],
                             data,
