@@ -5,6 +5,7 @@
 
 import argparse
 import concurrent.futures
+import dataclasses
 import os
 import re
 import subprocess
@@ -29,6 +30,7 @@ PERF_SKIP = 2
 
 SUMMARY = re.compile(r'^(\d+) passed, (\d+) failed', re.MULTILINE)
 STATUS = re.compile(r'^status ([0-9a-f]+) (\d+)', re.MULTILINE)
+FAILURE_MARKS = ('FAIL', '%Error', '%Fatal', 'time-out')
 
 
 def config_args(config):
@@ -37,8 +39,8 @@ def config_args(config):
             '--weight-width', str(weight)]
 
 
-def named_tests():
-    out = subprocess.run([sys.executable, MAKE_CASE, 'list'], check=True,
+def named_tests(script=MAKE_CASE):
+    out = subprocess.run([sys.executable, script, 'list'], check=True,
                          capture_output=True, text=True).stdout
     return out.split()
 
@@ -47,46 +49,62 @@ def named_tests():
 # Case generation and runs
 # =============================================================================
 
+@dataclasses.dataclass
+class Bench:
+    script: str
+    options: object
+    timeout: int
+    failure_marks: tuple
+    label_width: int
+    check_width: int
+    config_in_summary: bool
+
+
+DECODER = Bench(MAKE_CASE, config_args, RUN_TIMEOUT, FAILURE_MARKS, 32, 6, False)
+
+
 class Run:
-    def __init__(self, name, model_seed, seed, gap, stall, folder=None):
+    def __init__(self, name, model_seed, seed, gap, stall, folder=None, extra=()):
         self.name = name
         self.model_seed = model_seed
         self.seed = seed
         self.gap = gap
         self.stall = stall
         self.folder = folder
+        self.extra = list(extra)
         self.label = f'{name}-m{model_seed}' if model_seed else name
 
     def log_name(self):
         return f'{self.label}-s{self.seed}-g{self.gap}-k{self.stall}.log'
 
 
-def generate(run, config, cases):
+def generate(run, config, cases, bench=DECODER):
     if run.folder is not None:
         return None
     run.folder = os.path.join(cases, run.label)
-    command = [sys.executable, MAKE_CASE, run.name, run.folder,
-               '--seed', str(run.model_seed)] + config_args(config)
+    command = [sys.executable, bench.script, run.name, run.folder,
+               '--seed', str(run.model_seed)] + bench.options(config)
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
-        return f'make_case.py {run.name} failed:\n{result.stderr.strip()}'
+        script = os.path.basename(bench.script)
+        return f'{script} {run.name} failed:\n{result.stderr.strip()}'
     return None
 
 
-def simulate(run, sim, logs):
+def simulate(run, sim, logs, bench=DECODER):
     log = os.path.join(logs, run.log_name())
     command = [sim, f'+case={run.folder}', f'+seed={run.seed}',
                f'+src_gap={run.gap}', f'+sink_stall={run.stall}',
-               '+verilator+rand+reset+2', f'+verilator+seed+{run.seed}']
+               '+verilator+rand+reset+2', f'+verilator+seed+{run.seed}'] + run.extra
     start = time.monotonic()
     try:
         result = subprocess.run(command, capture_output=True, text=True,
-                                timeout=RUN_TIMEOUT)
+                                timeout=bench.timeout)
         text = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as expired:
         text = (expired.stdout or b'').decode(errors='replace')
-        text += f'\ntime-out after {RUN_TIMEOUT} s\n'
+        text += f'\ntime-out after {bench.timeout} s\n'
         code = -1
     seconds = time.monotonic() - start
     with open(log, 'w') as handle:
@@ -97,11 +115,11 @@ def simulate(run, sim, logs):
     passed = code == 0 and bool(tally) and int(tally[-1][1]) == 0
     checks = int(tally[-1][0]) if tally else 0
     failures = [line for line in text.splitlines()
-                if line.startswith(('FAIL', '%Error', '%Fatal', 'time-out'))]
+                if line.startswith(bench.failure_marks)]
     return passed, checks, seconds, failures, log, text
 
 
-def run_all(runs, args):
+def run_all(runs, args, bench=DECODER):
     cases = os.path.join(args.build, 'cases', args.config)
     logs = os.path.join(args.build, 'logs', args.config)
     os.makedirs(cases, exist_ok=True)
@@ -112,15 +130,16 @@ def run_all(runs, args):
         return 1, []
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        errors = list(pool.map(lambda r: generate(r, args.config, cases), runs))
+        errors = list(pool.map(lambda r: generate(r, args.config, cases, bench), runs))
         ready = [r for r, e in zip(runs, errors) if e is None]
         results = dict(zip(
-            ready, pool.map(lambda r: simulate(r, args.sim, logs), ready)))
+            ready, pool.map(lambda r: simulate(r, args.sim, logs, bench), ready)))
 
     passed = failed = 0
     outputs = []
     for run, error in zip(runs, errors):
-        where = f'{run.label:32s} seed {run.seed:<4d} gap {run.gap:<3d} stall {run.stall:<3d}'
+        where = (f'{run.label:{bench.label_width}s} seed {run.seed:<4d} '
+                 f'gap {run.gap:<3d} stall {run.stall:<3d}')
         if error is not None:
             failed += 1
             print(f'FAIL {where} {error}')
@@ -129,13 +148,14 @@ def run_all(runs, args):
         outputs.append(text)
         if ok:
             passed += 1
-            print(f'pass {where} {checks:6d} checks {seconds:6.1f} s')
+            print(f'pass {where} {checks:{bench.check_width}d} checks {seconds:6.1f} s')
         else:
             failed += 1
-            print(f'FAIL {where} {checks:6d} checks {seconds:6.1f} s  {log}')
+            print(f'FAIL {where} {checks:{bench.check_width}d} checks {seconds:6.1f} s  {log}')
             for line in failures[:6]:
                 print(f'     {line}')
-    print(f'{passed} passed, {failed} failed')
+    prefix = f'{args.config}: ' if bench.config_in_summary else ''
+    print(f'{prefix}{passed} passed, {failed} failed')
     return (1 if failed else 0), outputs
 
 

@@ -4,23 +4,23 @@
 # -----------------------------------------------------------------------------
 
 import argparse
-import concurrent.futures
 import os
 import re
 import subprocess
 import sys
-import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 CASES = os.path.join(HERE, 'kvr_bps_cases.py')
 ACCURACY = os.path.join(os.path.dirname(HERE), 'model', 'accuracy.py')
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(HERE)), 'tb'))
+from kvr_run import (STATUS, TRAFFIC, Bench, FAILURE_MARKS, Run,
+                     named_tests, run_all)
+
 # =============================================================================
 # Settings
 # =============================================================================
 
-# Source gap and sink stall percentages, taken in turn
-TRAFFIC      = [(0, 0), (20, 20), (50, 0), (0, 50), (30, 70), (10, 10)]
 MODEL_SEEDS  = (1, 2)
 SINGLE_SEED  = ('index_saturation',)
 RUN_TIMEOUT  = 900
@@ -28,8 +28,6 @@ PERF_SYMBOLS = 4096
 PERF_HALF    = 15
 PERF_SLACK   = 16
 
-SUMMARY = re.compile(r'^(\d+) passed, (\d+) failed', re.MULTILINE)
-STATUS  = re.compile(r'^status ([0-9a-f]+) (\d+)', re.MULTILINE)
 COVER   = re.compile(r'^cover (\w+) (\d+)', re.MULTILINE)
 FIELDS  = ('b', 'g', 'w', 'd', 'n')
 OPTIONS = ('--phases', '--per-cycle', '--sample-width', '--dist-width', '--max-half-window')
@@ -47,105 +45,8 @@ def config_args(config):
     return args
 
 
-def case_names():
-    out = subprocess.run([sys.executable, CASES, 'list'], check=True,
-                         capture_output=True, text=True).stdout
-    return out.split()
-
-
-# =============================================================================
-# Generation and runs
-# =============================================================================
-
-class Run:
-    def __init__(self, name, model_seed, seed, gap, stall, folder=None, extra=()):
-        self.name = name
-        self.model_seed = model_seed
-        self.seed = seed
-        self.gap = gap
-        self.stall = stall
-        self.folder = folder
-        self.extra = list(extra)
-        self.label = f'{name}-m{model_seed}' if model_seed else name
-
-    def log_name(self):
-        return f'{self.label}-s{self.seed}-g{self.gap}-k{self.stall}.log'
-
-
-def generate(run, config, cases):
-    if run.folder is not None:
-        return None
-    run.folder = os.path.join(cases, run.label)
-    command = [sys.executable, CASES, run.name, run.folder,
-               '--seed', str(run.model_seed)] + config_args(config)
-    result = subprocess.run(command, capture_output=True, text=True)
-    if result.returncode != 0:
-        return f'kvr_bps_cases.py {run.name} failed:\n{result.stderr.strip()}'
-    return None
-
-
-def simulate(run, sim, logs):
-    log = os.path.join(logs, run.log_name())
-    command = [sim, f'+case={run.folder}', f'+seed={run.seed}',
-               f'+src_gap={run.gap}', f'+sink_stall={run.stall}',
-               '+verilator+rand+reset+2', f'+verilator+seed+{run.seed}'] + run.extra
-    start = time.monotonic()
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=RUN_TIMEOUT)
-        text = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = (expired.stdout or b'').decode(errors='replace')
-        text += f'\ntime-out after {RUN_TIMEOUT} s\n'
-        code = -1
-    seconds = time.monotonic() - start
-    with open(log, 'w') as handle:
-        handle.write(text)
-
-    # A run passes only with a clean exit and a summary without failures
-    tally = SUMMARY.findall(text)
-    passed = code == 0 and bool(tally) and int(tally[-1][1]) == 0
-    checks = int(tally[-1][0]) if tally else 0
-    failures = [line for line in text.splitlines()
-                if line.startswith(('FAIL', '%Error', '%Fatal', 'time-out', '[')) ]
-    return passed, checks, seconds, failures, log, text
-
-
-def run_all(runs, args):
-    cases = os.path.join(args.build, 'cases', args.config)
-    logs = os.path.join(args.build, 'logs', args.config)
-    os.makedirs(cases, exist_ok=True)
-    os.makedirs(logs, exist_ok=True)
-    if not os.access(args.sim, os.X_OK):
-        print(f'FAIL simulator {args.sim} missing')
-        print(f'0 passed, {len(runs)} failed')
-        return 1, []
-
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        errors = list(pool.map(lambda r: generate(r, args.config, cases), runs))
-        ready = [r for r, e in zip(runs, errors) if e is None]
-        results = dict(zip(ready, pool.map(lambda r: simulate(r, args.sim, logs), ready)))
-
-    passed = failed = 0
-    outputs = []
-    for run, error in zip(runs, errors):
-        where = f'{run.label:24s} seed {run.seed:<4d} gap {run.gap:<3d} stall {run.stall:<3d}'
-        if error is not None:
-            failed += 1
-            print(f'FAIL {where} {error}')
-            continue
-        ok, checks, seconds, failures, log, text = results[run]
-        outputs.append(text)
-        if ok:
-            passed += 1
-            print(f'pass {where} {checks:7d} checks {seconds:6.1f} s')
-        else:
-            failed += 1
-            print(f'FAIL {where} {checks:7d} checks {seconds:6.1f} s  {log}')
-            for line in failures[:6]:
-                print(f'     {line}')
-    print(f'{args.config}: {passed} passed, {failed} failed')
-    return (1 if failed else 0), outputs
+# Assertion messages of the checkers start with a bracket
+BPS = Bench(CASES, config_args, RUN_TIMEOUT, FAILURE_MARKS + ('[',), 24, 7, True)
 
 
 # =============================================================================
@@ -153,7 +54,7 @@ def run_all(runs, args):
 # =============================================================================
 
 def command_test(args):
-    names = case_names()
+    names = named_tests(CASES)
     runs = []
     seeds = range(1, args.model_seeds + 1) if args.model_seeds else MODEL_SEEDS
     for index, name in enumerate(names):
@@ -170,7 +71,7 @@ def command_test(args):
         print(f'FAIL no case named {args.only}')
         print('0 passed, 1 failed')
         return 1
-    status, outputs = run_all(runs, args)
+    status, outputs = run_all(runs, args, BPS)
     return status if args.only else status | check_cover(outputs)
 
 
@@ -196,14 +97,14 @@ def command_smoke(args):
     names = args.only.split(',')
     runs = [Run(name, 1, 7 + index, *TRAFFIC[(index + 1) % len(TRAFFIC)])
             for index, name in enumerate(names)]
-    return run_all(runs, args)[0]
+    return run_all(runs, args, BPS)[0]
 
 
 def command_perf(args):
     cycles_per_slot = config_values(args.config)[0] // config_values(args.config)[1]
     target = (PERF_SYMBOLS + PERF_HALF) * cycles_per_slot + PERF_SLACK
     runs = [Run('perf', 1, 1, 0, 0)]
-    status, outputs = run_all(runs, args)
+    status, outputs = run_all(runs, args, BPS)
     if not outputs:
         return 1
     lasts = [int(m.group(2)) for m in STATUS.finditer(outputs[0])]
@@ -229,7 +130,7 @@ def command_accuracy(args):
         print('accuracy: FAIL case not built')
         return 1
     runs = [Run('accuracy', 0, 1, 0, 0, folder=case, extra=[f'+dump={dump}', '+watchdog=400000'])]
-    status, outputs = run_all(runs, args)
+    status, outputs = run_all(runs, args, BPS)
     report = subprocess.run([sys.executable, ACCURACY, 'report', case, '--dump', dump]
                             + config_args(args.config))
     return 1 if status or report.returncode else 0
