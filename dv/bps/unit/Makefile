@@ -30,7 +30,7 @@ field = $(patsubst $(1)%,%,$(filter $(1)%,$(subst _, ,$(2))))
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(JOBS)
 
-COMMON_SOURCES := $(HERE)/kvr_bps_unit.f $(HERE)/tb.vlt \
+COMMON_SOURCES := $(HERE)/kvr_bps_unit.f $(HERE)/tb.vlt $(HERE)/tb_kvr_bps_unit.svh \
   $(wildcard $(RTL)/kvr_bps_pkg.sv $(RTL)/kvr_bps_trig_pkg.sv $(RTL)/kvr_bps_typedef.svh \
              $(RTL)/kvr_ram_*.sv)
 

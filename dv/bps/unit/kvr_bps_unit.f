@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+.
 ../../../rtl/kvr_bps_pkg.sv
 ../../../rtl/kvr_bps_trig_pkg.sv
 ../../../rtl/kvr_ram_pkg.sv

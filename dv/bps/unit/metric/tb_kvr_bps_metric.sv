@@ -45,43 +45,13 @@ module tb_kvr_bps_metric;
       .dist_o(beat)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // ===========================================================================
-  // Results
-  // ===========================================================================
-
-  string           case_name;
-  int unsigned     passed;
-  int unsigned     failed;
-  longint unsigned cycle;
-
-  function automatic void fail(string message);
-    failed++;
-    if (failed <= MaxReports) begin
-      $display("  cycle %0d: %s", cycle, message);
-    end
-  endfunction
+  `include "tb_kvr_bps_unit.svh"
 
   // ===========================================================================
   // Stimulus and expected files
   // ===========================================================================
 
   request_t requests[$];
-  int       file;
-  bit       short_file;
-
-  function automatic int next_value();
-    int value;
-    if ($fscanf(file, "%d", value) != 1) begin
-      short_file = 1'b1;
-      return 0;
-    end
-    return value;
-  endfunction
 
   task automatic read_files(string folder);
     int       count;
@@ -91,23 +61,12 @@ module tb_kvr_bps_metric;
     if (file == 0) $fatal(1, "%s: no stimulus file in %s", case_name, folder);
     count = next_value();
     for (int index = 0; index < count; index++) begin
-      request.gap                 = next_value();
-      request.control.sym_valid   = 1'(next_value());
-      request.control.first       = 1'(next_value());
-      request.control.retire      = 1'(next_value());
-      request.control.half_window = HalfWidth'(next_value());
-      request.control.ctl.emit    = 1'(next_value());
-      request.control.ctl.start   = 1'(next_value());
-      request.control.ctl.last    = 1'(next_value());
-      request.control.ctl.pilot   = 1'(next_value());
-      request.control.ctl.quad_x  = QuadWidth'(next_value());
-      request.control.ctl.quad_y  = QuadWidth'(next_value());
-      request.control.ctl.index   = IndexWidth'(next_value());
-      request.control.ctl.jump    = JumpWidth'(next_value());
-      request.sym.xi              = Cfg.SampleWidth'(next_value());
-      request.sym.xq              = Cfg.SampleWidth'(next_value());
-      request.sym.yi              = Cfg.SampleWidth'(next_value());
-      request.sym.yq              = Cfg.SampleWidth'(next_value());
+      request.gap     = next_value();
+      request.control = next_control();
+      request.sym.xi  = Cfg.SampleWidth'(next_value());
+      request.sym.xq  = Cfg.SampleWidth'(next_value());
+      request.sym.yi  = Cfg.SampleWidth'(next_value());
+      request.sym.yq  = Cfg.SampleWidth'(next_value());
       requests.push_back(request);
     end
     $fclose(file);
@@ -134,7 +93,6 @@ module tb_kvr_bps_metric;
   int unsigned     next_cycle;
   int unsigned     issued;
   int              latency = -1;
-  longint unsigned last_progress;
 
   function automatic longint unsigned due_cycle();
     return requests[next_request].start_cycle + longint'(latency) + longint'(next_cycle);
@@ -242,16 +200,9 @@ module tb_kvr_bps_metric;
     repeat (2 * MaxLatency + Cycles) tick(idle_slot());
   endtask
 
-  // Cycle watchdog
-  longint unsigned watchdog_limit = 1000;
-
-  always @(posedge clk) begin
-    if (cycle > last_progress + watchdog_limit) begin
-      $display("FAIL %s: watchdog, no progress for %0d cycles, %0d outstanding", case_name,
-               watchdog_limit, issued - next_request);
-      $fatal(1, "watchdog");
-    end
-  end
+  function automatic int unsigned outstanding();
+    return issued - next_request;
+  endfunction
 
   // ===========================================================================
   // Test sequence
@@ -259,13 +210,8 @@ module tb_kvr_bps_metric;
 
   initial begin
     string folder;
-    int    seed;
 
-    if (!$value$plusargs("case=%s", case_name)) case_name = "unnamed";
-    if (!$value$plusargs("dir=%s", folder)) $fatal(1, "no +dir= case folder");
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-    void'($urandom(seed));
+    read_arguments(folder);
     read_files(folder);
 
     rst_ni = 1'b0;
@@ -277,15 +223,8 @@ module tb_kvr_bps_metric;
     for (int index = 0; index < requests.size(); index++) send(index);
     drain();
 
-    if (passed + failed == 0) fail("no check ran");
-    if (failed == 0) begin
-      $display("PASS %s: %0d beats of %0d slots, latency %0d", case_name, passed,
-               requests.size(), latency);
-      $finish;
-    end else begin
-      $display("FAIL %s: %0d of %0d checks failed", case_name, failed, passed + failed);
-      $fatal(1, "metric mismatch");
-    end
+    finish_case($sformatf("%0d beats of %0d slots, latency %0d", passed, requests.size(), latency),
+                "metric mismatch");
   end
 
 endmodule

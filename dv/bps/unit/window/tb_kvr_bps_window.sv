@@ -51,26 +51,7 @@ module tb_kvr_bps_window;
       .est_o (estimate)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // ===========================================================================
-  // Results
-  // ===========================================================================
-
-  string           case_name;
-  int unsigned     passed;
-  int unsigned     failed;
-  longint unsigned cycle;
-
-  function automatic void fail(string message);
-    failed++;
-    if (failed <= MaxReports) begin
-      $display("  cycle %0d: %s", cycle, message);
-    end
-  endfunction
+  `include "tb_kvr_bps_unit.svh"
 
   // ===========================================================================
   // Stimulus and expected files
@@ -78,17 +59,6 @@ module tb_kvr_bps_window;
 
   slot_record_t slots[$];
   estimate_t    expected[$];
-  int           file;
-  bit           short_file;
-
-  function automatic int next_value();
-    int value;
-    if ($fscanf(file, "%d", value) != 1) begin
-      short_file = 1'b1;
-      return 0;
-    end
-    return value;
-  endfunction
 
   task automatic read_files(string folder);
     int           count;
@@ -99,19 +69,8 @@ module tb_kvr_bps_window;
     if (file == 0) $fatal(1, "%s: no stimulus file in %s", case_name, folder);
     count = next_value();
     for (int index = 0; index < count; index++) begin
-      record.gap                 = next_value();
-      record.control.sym_valid   = 1'(next_value());
-      record.control.first       = 1'(next_value());
-      record.control.retire      = 1'(next_value());
-      record.control.half_window = HalfWidth'(next_value());
-      record.control.ctl.emit    = 1'(next_value());
-      record.control.ctl.start   = 1'(next_value());
-      record.control.ctl.last    = 1'(next_value());
-      record.control.ctl.pilot   = 1'(next_value());
-      record.control.ctl.quad_x  = QuadWidth'(next_value());
-      record.control.ctl.quad_y  = QuadWidth'(next_value());
-      record.control.ctl.index   = IndexWidth'(next_value());
-      record.control.ctl.jump    = JumpWidth'(next_value());
+      record.gap     = next_value();
+      record.control = next_control();
       for (int b = 0; b < Phases; b++) record.dist_x[b] = DistWidth'(next_value());
       for (int b = 0; b < Phases; b++) record.dist_y[b] = DistWidth'(next_value());
       slots.push_back(record);
@@ -156,7 +115,6 @@ module tb_kvr_bps_window;
   int unsigned     next_estimate;
   int unsigned     next_marked;
   int unsigned     sent_slots;
-  longint unsigned last_progress;
   longint unsigned longest;
 
   function automatic bit head_sent();
@@ -255,16 +213,9 @@ module tb_kvr_bps_window;
     repeat (4 * MaxLatency + Cycles) tick(idle_beat());
   endtask
 
-  // Cycle watchdog
-  longint unsigned watchdog_limit = 1000;
-
-  always @(posedge clk) begin
-    if (cycle > last_progress + watchdog_limit) begin
-      $display("FAIL %s: watchdog, no progress for %0d cycles, %0d outstanding", case_name,
-               watchdog_limit, expected.size() - next_estimate);
-      $fatal(1, "watchdog");
-    end
-  end
+  function automatic int unsigned outstanding();
+    return expected.size() - next_estimate;
+  endfunction
 
   // ===========================================================================
   // Test sequence
@@ -272,13 +223,8 @@ module tb_kvr_bps_window;
 
   initial begin
     string folder;
-    int    seed;
 
-    if (!$value$plusargs("case=%s", case_name)) case_name = "unnamed";
-    if (!$value$plusargs("dir=%s", folder)) $fatal(1, "no +dir= case folder");
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-    void'($urandom(seed));
+    read_arguments(folder);
     read_files(folder);
 
     rst_ni = 1'b0;
@@ -290,15 +236,8 @@ module tb_kvr_bps_window;
     for (int index = 0; index < slots.size(); index++) send(index);
     drain();
 
-    if (passed + failed == 0) fail("no check ran");
-    if (failed == 0) begin
-      $display("PASS %s: %0d estimates of %0d slots, latency up to %0d", case_name, passed,
-               slots.size(), longest);
-      $finish;
-    end else begin
-      $display("FAIL %s: %0d of %0d checks failed", case_name, failed, passed + failed);
-      $fatal(1, "window mismatch");
-    end
+    finish_case($sformatf("%0d estimates of %0d slots, latency up to %0d", passed, slots.size(),
+                          longest), "window mismatch");
   end
 
 endmodule
