@@ -181,16 +181,20 @@ def ci_runs(only):
     return runs
 
 
-def command_test(args):
-    runs = ci_runs(args.only)
-    if args.seed is not None or args.gap is not None or args.stall is not None:
-        for run in runs:
-            run.seed = args.seed if args.seed is not None else run.seed
-            run.gap = args.gap if args.gap is not None else run.gap
-            run.stall = args.stall if args.stall is not None else run.stall
+def apply_options(runs, args):
+    for run in runs:
+        run.seed = args.seed if args.seed is not None else run.seed
+        run.gap = args.gap if args.gap is not None else run.gap
+        run.stall = args.stall if args.stall is not None else run.stall
     if not runs:
         print(f'FAIL no case named {args.only}')
         print('0 passed, 1 failed')
+    return bool(runs)
+
+
+def command_test(args):
+    runs = ci_runs(args.only)
+    if not apply_options(runs, args):
         return 1
     return run_all(runs, args)[0]
 

@@ -15,7 +15,7 @@ ACCURACY = os.path.join(os.path.dirname(HERE), 'model', 'accuracy.py')
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(HERE)), 'tb'))
 from kvr_run import (STATUS, TRAFFIC, Bench, FAILURE_MARKS, Run,
-                     named_tests, run_all)
+                     apply_options, named_tests, run_all)
 
 # =============================================================================
 # Settings
@@ -63,13 +63,7 @@ def command_test(args):
             runs.append(Run(name, model_seed, 10 * index + model_seed, gap, stall))
     if args.only:
         runs = [r for r in runs if r.name in args.only.split(',') or r.label == args.only]
-    for run in runs:
-        run.seed = args.seed if args.seed is not None else run.seed
-        run.gap = args.gap if args.gap is not None else run.gap
-        run.stall = args.stall if args.stall is not None else run.stall
-    if not runs:
-        print(f'FAIL no case named {args.only}')
-        print('0 passed, 1 failed')
+    if not apply_options(runs, args):
         return 1
     status, outputs = run_all(runs, args, BPS)
     return status if args.only else status | check_cover(outputs)
