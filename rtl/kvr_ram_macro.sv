@@ -21,15 +21,13 @@ module kvr_ram_macro #(
   // Macro
   // ===========================================================================
 
-  // Register files get a full write mask, driven by the write enable rather
-  // than a constant. The flow gives every constant macro pin its own tie cell,
-  // and 46 to 64 of them along one macro edge crowd its pin access. Single-port
-  // macros take the write address on a write and the read address otherwise.
+  // Register files get a full write mask. Single-port macros take the write
+  // address on a write and the read address otherwise.
 
   if (Macro == kvr_ram_pkg::Regfile32x46) begin : g_regfile_32x46
     logic [Width-1:0] mask;
 
-    assign mask = {Width{we_i}};
+    assign mask = '1;
 
     fakeregfile_32x46 u_macro (
         .rclk     (clk_i),
@@ -45,7 +43,7 @@ module kvr_ram_macro #(
   end else if (Macro == kvr_ram_pkg::Regfile64x64) begin : g_regfile_64x64
     logic [Width-1:0] mask;
 
-    assign mask = {Width{we_i}};
+    assign mask = '1;
 
     fakeregfile_64x64 u_macro (
         .rclk     (clk_i),
@@ -61,7 +59,7 @@ module kvr_ram_macro #(
   end else if (Macro == kvr_ram_pkg::Regfile128x64) begin : g_regfile_128x64
     logic [Width-1:0] mask;
 
-    assign mask = {Width{we_i}};
+    assign mask = '1;
 
     fakeregfile_128x64 u_macro (
         .rclk     (clk_i),
