@@ -144,9 +144,12 @@ hour. No whole `.ci/run` of the current flow has been timed.
 with a 2 um margin, which gives a core of 55,610 square micrometres at ZMax 32.
 The placement density of 0.60 is the platform default. The macro halo is 2 um
 instead of the platform's 10 um, because a 10 um ring around each macro would
-block most of the core. The register-file write masks follow the write enable
-and spare macro data columns repeat the data bits, so only 28 macro address
-pins are tied to a constant. The flow runs on four threads (`CORES` in
+block most of the core. Spare macro data columns repeat the data bits rather
+than taking tie cells. The register-file write masks are tied to 1. Driven
+from the write enable, they took the tie cells on macro pins from 2,235 to 28
+after the floorplan, but they put a net of 130 loads on each write enable
+before placement, which gave -1,173 ps of setup slack in `make bps-synth` and
+-24,455 ps in the ZMax 32 synthesis, so that change was not kept. The flow runs on four threads (`CORES` in
 `syn/Makefile`). `make pnr` ends with a report of routed and unrouted nets,
 router DRC violations, worst and total negative setup and hold slack at the
 WC and BC corners, cells, macros and core area, and `make -C syn pnr-drc`
@@ -237,10 +240,11 @@ hang.
   with the core area, so a smaller core at a higher utilization is the next
   step. Those runs had 72,553 cells after placement (5,384 of them taps),
   +1,225 ps of setup slack after global routing with no overflow, and -13 ps
-  of hold slack at the worst corner (flow metric). An RTL change took the
-  tie cells on macro pins from 2,235, most of them on write masks, to 28 on
-  address bits (counted after the floorplan), but no run has reached detailed
-  routing since. The macro LEF pins sit on M4 tracks after placement, which rules out
+  of hold slack at the worst corner (flow metric). The flow puts a tie cell on
+  each of 2,235 constant macro pins, most of them write masks. Driving the
+  masks from the write enable took that to 28 after the floorplan but failed
+  timing before placement (layout setup above), so the masks are tied again
+  and the tie cells remain a suspect. The macro LEF pins sit on M4 tracks after placement, which rules out
   a grid mismatch. The 2 um macro halo, the 0.60 density and the
   `ICGx1` clock-gate cell, which the platform lists as dont-use, are not
   ruled on by a DRC count. A hierarchical or unit-by-unit layout, which the
