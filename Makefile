@@ -30,7 +30,7 @@ endif
         perf accuracy params formal coverage synth pnr mutants equivalence \
         gate-smoke gate-xcheck clean \
         bps-lint bps-elab bps-test bps-unit-tests bps-params bps-perf bps-accuracy bps-synth \
-        bps-mutants
+        bps-mutants bps-equivalence
 
 # =============================================================================
 # CI entry
@@ -122,6 +122,11 @@ bps-mutants:
 equivalence:
 	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --build $(BUILD)/equivalence
 	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --build $(BUILD)/equivalence --control 16 cnu.ys
+
+bps-equivalence:
+	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --block bps --build $(BUILD)/bps-equivalence
+	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --block bps --build $(BUILD)/bps-equivalence \
+	  --control 31 window.eqy --control 27 derot.eqy
 
 # =============================================================================
 # Implementation (outside CI)

@@ -2,12 +2,13 @@
 # -----------------------------------------------------------------------------
 # prove.py : equivalence proofs of surviving mutants
 # -----------------------------------------------------------------------------
-"""Proves the rows of waivers.tsv whose kind is "equivalent".
+"""Proves the waiver rows of one block whose kind is "equivalent".
 
 Each row names a proof in eqy/, an eqy script or a Yosys script. The original
 RTL goes to gold/ and the mutated copy to gate/ of a work folder. eqy must end
 in DONE (PASS), and a Yosys script must exit cleanly after equiv_status
-reports every $equiv cell proven.
+reports every $equiv cell proven. The block (--block, ldpc by default) selects
+the mutant table and waivers as run.py does.
 
 With --control, the proof is instead run on a killed mutant and must reach
 its end and report a difference, which shows that the setup can fail.
@@ -22,7 +23,7 @@ import shutil
 import subprocess
 import time
 
-from run import HERE, ROOT, TABLE, WAIVERS, apply_mutation, load
+from run import BLOCKS, HERE, ROOT, apply_mutation, load
 
 # Last line of equiv_status when some $equiv cell stays unproven
 UNPROVEN = re.compile(r"Of those cells \d+ are proven and [1-9]\d* are unproven")
@@ -67,15 +68,17 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "equivalence"))
     parser.add_argument("--control", nargs=2, action="append", metavar=("ID", "PROOF"),
                         help="run PROOF on the killed mutant ID, which must be disproved")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="ldpc")
     args = parser.parse_args()
 
-    rows = {r["id"]: r for r in load(TABLE)}
+    table, waivers, _ = BLOCKS[args.block]
+    rows = {r["id"]: r for r in load(table)}
     if args.control:
         jobs = [(rows[row_id], proof, "disproved") for row_id, proof in args.control]
     else:
-        jobs = [(rows[w["id"]], w["proof"], "proved") for w in load(WAIVERS) if w["kind"] == "equivalent"]
+        jobs = [(rows[w["id"]], w["proof"], "proved") for w in load(waivers) if w["kind"] == "equivalent"]
         if not jobs:
-            raise SystemExit("waivers.tsv lists no equivalence proof")
+            raise SystemExit(f"{waivers.name} lists no equivalence proof")
 
     build = pathlib.Path(args.build) / ("control" if args.control else "proof")
 
