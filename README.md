@@ -382,6 +382,7 @@ The block's targets are listed below. `make ci` runs `bps-lint`, `bps-elab`,
 | `make bps-test`     | Unit testbenches of the metric and window, model self-tests and the top-level cases |
 | `make bps-params`   | Six parameter builds covering every tested value, each bit-exact on a short case list |
 | `make bps-mutants`  | The 30 one-line RTL faults of `dv/mutants/bps_mutants.tsv`          |
+| `make bps-equivalence` | eqy proofs of the two mutants that no test can kill, and a control on a killed one each |
 | `make bps-perf`     | Cycles per back-to-back 4,096-symbol burst                          |
 | `make bps-accuracy` | Symbol error ratio against the floating-point BPS                   |
 | `make bps-synth`    | Flat synthesis and timing of the default build, and cells per unit  |
@@ -431,7 +432,10 @@ hang.
   waived. It changes the reset value of the derotator's acquisition flag,
   which the first centre of every burst rewrites before it is read, and the
   first centre after reset always starts a burst. Rows 16 and 29 survive as
-  well and are proved equivalent by `make bps-equivalence`.
+  well and are proved equivalent by `make bps-equivalence` at B = 16 and
+  MaxHalfWindow = 3. The proof of row 16 leaves the argmin tree's scratch
+  array out of the matching, because the mutant writes an entry of it that no
+  later level reads.
 - `s_axis_tready` has a combinational path from `s_axis_tvalid` and
   `s_axis_tuser`, because a start mark that arrives while a burst is open
   must not be accepted before the flush. Every other output is driven from a
