@@ -134,9 +134,12 @@ that machine do not represent an idle one and are not given.
 | `params`                     | 542 s          |
 | Total                        | 5,909 s        |
 
-From these figures `make ci` is estimated at about 19 minutes on eight idle
-cores and 55 minutes on two, against the specification's aim of half an
-hour. No whole `.ci/run` of the current flow has been timed.
+`.ci/run`, which now also runs the Kinvara-BPS targets, took 1,436 s (24
+minutes) on a clean clone with an empty HOME on the eight-core machine, with
+102 minutes of user and 12 minutes of system time. Equivalence proofs ran
+beside it for its first half. It has not been timed on two cores. Its
+processor time alone gives at least 57 minutes there, against CI's limit of
+120 minutes.
 
 ### Layout setup
 
@@ -291,9 +294,9 @@ hang.
   three frames accepted behind a held output from the release of a channel
   slot at the end of its frame's final pass (the Kinvara-LDPC Architecture,
   section 6.3), because the interface fixes only the lower bound.
-- The CI time of the Build and test section is an estimate from processor
-  times, because the machine was shared with other builds when it was
-  measured. `coverage` and `mutants` take most of it. The top-level cases run
+- The CI time on two cores is an estimate from the processor time of the
+  eight-core run, not a measurement. `coverage` and `mutants` take most of
+  it. The top-level cases run
   about twice as slowly in the coverage build as in the plain one.
 - No top-level case reaches a counter wrap at 2^32, because the counters
   are read-only and about 10^10 bus cycles would be needed.
