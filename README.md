@@ -398,8 +398,8 @@ The following table lists the targets and the make target that measured each.
 |---------------------------------------------------------------|-----------------|-----------------|---------------------|
 | Cycles per back-to-back 4,096-symbol burst, N = 15, K = 32    | at most 16,460  | 16,444          | `make bps-perf`     |
 | Symbol error ratio at the float model's 1e-2 (22.55 dB Es/N0) | at most 1.100e-2 | 1.020e-2       | `make bps-accuracy` |
-| Standard cells in the default build, macros apart             | at most 30,000  | 27,925          | `make bps-synth`    |
-| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,683 ps       | `make bps-synth`    |
+| Standard cells in the default build, macros apart             | at most 30,000  | 27,306          | `make bps-synth`    |
+| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,756 ps       | `make bps-synth`    |
 
 The floating-point BPS fails 9.998e-3 of the 262,144 symbols of 64 bursts at
 22.55 dB with a linewidth-symbol-time product of 2e-5, and the RTL fails
@@ -409,17 +409,17 @@ store and the output FIFO). The hierarchical run of the same build splits the
 cells as the following table shows. It keeps every unit boundary, so its total
 is higher than the flat figure.
 
-| Unit           | Cells  |
-|----------------|--------|
-| kvr_bps_metric | 13,924 |
-| kvr_bps_derot  |  6,622 |
-| kvr_bps_window |  5,858 |
-| kvr_bps_csr    |  3,231 |
-| kvr_bps_ingest |  1,007 |
-| kvr_bps_egress |    853 |
-| kvr_bps_track  |    367 |
-| Total, hierarchical | 31,862 |
-| Flat run       | 27,925 |
+| Unit                | Cells  |
+|---------------------|--------|
+| kvr_bps_metric      | 13,438 |
+| kvr_bps_derot       |  6,519 |
+| kvr_bps_window      |  5,794 |
+| kvr_bps_csr         |  3,231 |
+| kvr_bps_ingest      |    864 |
+| kvr_bps_egress      |    853 |
+| kvr_bps_track       |    367 |
+| Total, hierarchical | 31,066 |
+| Flat run            | 27,306 |
 
 ## Known issues
 
