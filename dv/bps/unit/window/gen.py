@@ -3,26 +3,21 @@
 # gen.py : distance beats and expected estimates of the window testbench
 # -----------------------------------------------------------------------------
 
-import argparse
 import pathlib
 import sys
 
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / 'model'))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from kvr_bps_model import BpsConfig, window_estimates  # noqa: E402
+from kvr_bps_model import window_estimates  # noqa: E402
+from kvr_bps_unit_gen import main  # noqa: E402
 
 CASES = ('truncated', 'back_to_back', 'ties', 'half_window_1', 'half_window_max',
          'saturation', 'random_bursts')
 
 INDEX_MAX = 65535
-
-
-def parse_config(name):
-    fields = {part[0]: int(part[1:]) for part in name.split('_')}
-    return BpsConfig(phases=fields['b'], per_cycle=fields['g'], sample_width=fields['w'],
-                     dist_width=fields['d'], max_half_window=fields['n'])
 
 
 # =============================================================================
@@ -221,26 +216,5 @@ def write_case(cfg, slots, folder):
             expect.write(f'{number} {test_x} {test_y}\n')
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument('--config', required=True)
-    parser.add_argument('--case')
-    parser.add_argument('--seed', type=int, default=1)
-    parser.add_argument('--out', type=pathlib.Path)
-    parser.add_argument('--list', action='store_true')
-    args = parser.parse_args()
-
-    if args.list:
-        print(' '.join(CASES))
-        return
-    if args.case not in CASES or args.out is None:
-        sys.exit(f'gen.py: unknown case {args.case} or no output folder')
-
-    cfg = parse_config(args.config)
-    rng = np.random.default_rng(args.seed)
-    slots = globals()['case_' + args.case](cfg, rng)
-    write_case(cfg, slots, args.out)
-
-
 if __name__ == '__main__':
-    main()
+    main(CASES, globals(), write_case)
