@@ -271,14 +271,17 @@ module kvr_bps_ingest
     if (!rst_ni) begin
       stat_q <= '0;
     end else begin
-      stat_q.busy    <= state_d != StIdle;
       stat_q.burst   <= new_burst;
       stat_q.symbol  <= beat_fire;
       stat_q.framing <= (new_burst && !start_mark) || close_early;
     end
   end
 
-  assign stat_o = stat_q;
+  // Busy is the burst state itself, so it needs no register of its own
+  always_comb begin
+    stat_o      = stat_q;
+    stat_o.busy = state_q != StIdle;
+  end
 
   // ===========================================================================
   // Assertions
@@ -322,7 +325,7 @@ module kvr_bps_ingest
 
   // The burst reads its registers from the CSR shadow while busy
   a_regs_held :
-  assert property (disable iff (!rst_ni) stat_q.busy |-> $stable(regs_i));
+  assert property (disable iff (!rst_ni) stat_o.busy |-> $stable(regs_i));
 `endif
 
 endmodule
