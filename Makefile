@@ -30,7 +30,7 @@ endif
         perf accuracy params formal coverage synth pnr mutants equivalence \
         gate-smoke gate-xcheck clean \
         bps-lint bps-elab bps-test bps-unit-tests bps-params bps-perf bps-accuracy bps-synth \
-        bps-mutants bps-equivalence
+        bps-mutants bps-equivalence bps-pnr
 
 # =============================================================================
 # CI entry
@@ -171,6 +171,9 @@ bps-test bps-params bps-perf bps-accuracy: bps-%:
 
 bps-synth:
 	$(MAKE) --no-print-directory -C $(ROOT)/syn bps-synth BUILD=$(BUILD)/bps-synth
+
+bps-pnr:
+	$(MAKE) --no-print-directory -C $(ROOT)/syn bps-pnr BUILD=$(BUILD)/bps-pnr
 
 clean:
 	rm -rf $(BUILD)

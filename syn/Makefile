@@ -27,7 +27,8 @@ ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) NUM_CORES=$(CORES) \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
-.PHONY: synth synth-flat synth-units report pnr pnr-report pnr-drc check-flow bps-synth
+.PHONY: synth synth-flat synth-units report pnr pnr-report pnr-drc check-flow bps-synth \
+        bps-pnr bps-pnr-report
 
 # One flow run at a time, for memory
 .NOTPARALLEL:
@@ -91,3 +92,21 @@ bps-synth: check-flow
 	  $(UNITS)/results/$(BPS_FLOW_DIR)/1_2_yosys.v
 	$(PYTHON) $(SYN)/report.py synth --top kvr_bps_top --reports $(BUILD)/reports/$(BPS_FLOW_DIR) \
 	  --units $(UNITS)/reports/$(BPS_FLOW_DIR)
+
+# =============================================================================
+# Kinvara-BPS layout
+# =============================================================================
+
+BPS_REPORTS := $(BUILD)/reports/$(BPS_FLOW_DIR)
+BPS_LOGS    := $(BUILD)/logs/$(BPS_FLOW_DIR)
+
+bps-pnr: check-flow
+	$(ORFS_BPS) synth
+	$(ORFS_BPS) run RUN_SCRIPT=$(SYN)/timing.tcl RUN_LOG_NAME_STEM=1_synth_timing
+	$(PYTHON) $(SYN)/report.py synth --top kvr_bps_top --reports $(BPS_REPORTS)
+	$(ORFS_BPS) finish
+	$(ORFS_BPS) run RUN_SCRIPT=$(SYN)/finish.tcl RUN_LOG_NAME_STEM=6_finish_corners
+	$(MAKE) --no-print-directory bps-pnr-report
+
+bps-pnr-report:
+	$(PYTHON) $(SYN)/report.py layout --reports $(BPS_REPORTS) --logs $(BPS_LOGS)

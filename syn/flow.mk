@@ -1,0 +1,46 @@
+# -----------------------------------------------------------------------------
+# flow.mk : OpenROAD flow settings shared by every block on ASAP7
+# -----------------------------------------------------------------------------
+
+# A block's config sets KVR_SYN, DESIGN_NAME, DESIGN_NICKNAME, VERILOG_FILES,
+# KVR_MACROS and its floorplan, then includes this file.
+
+export PLATFORM             = asap7
+export VERILOG_INCLUDE_DIRS = $(KVR_RTL)
+export SDC_FILE             = $(KVR_SYN)/constraint.sdc
+
+# =============================================================================
+# Memory macros
+# =============================================================================
+
+export ADDITIONAL_LEFS  = $(foreach m,$(KVR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(KVR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO ?= 2 2
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+export ADDER_MAP_FILE =
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.60
