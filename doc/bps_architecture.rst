@@ -153,8 +153,18 @@ decoder's 75.85 MSym/s from about 1,430 symbols. N is 1 to N_max, because the
 register limits every written value to that range. At N = 1
 and above, the last symbol of a burst is still waiting for its estimate when
 the next start mark closes the burst early, so it can still be given ``tlast``.
-A start mark while a burst is open is held back until the flush of the open
-burst has been issued.
+``s_axis_tready`` is driven from a register. It is computed one cycle ahead
+from the slot spacing, the credit count and the burst state, so it cannot
+depend on the mark of the beat that it will accept. A beat with the start mark
+that arrives while a burst is open is therefore accepted into a one-beat hold
+register. The open burst is closed as if its previous beat had carried
+``tlast``, its N flush slots are issued, and the held beat is issued as the
+first symbol of the next burst in the first slot after the last flush slot.
+The ready stays low from the cycle after the hold is filled until the held
+beat has been issued, and the held beat takes its credit when it is issued.
+A start beat accepted into the hold costs no cycle against a start beat that
+waits at the port, because the held beat issues in the first slot that the
+flush leaves free.
 
 3.5 Register shadow
 -------------------
@@ -165,6 +175,13 @@ cycle that is not busy and is frozen from the cycle after a burst's first beat
 until the last flush slot of the burst has been issued. The ingest unit takes
 the burst's values in the cycle of the first beat and passes them down with the
 slot control, so a write during a burst changes nothing before the next burst.
+
+A start beat that is taken into the hold register of section 3.4 is
+transferred at the port while the open burst still uses the shadow. The live
+registers of that cycle are copied into a second set, which the next burst
+uses when the held beat is issued. The rule at the port is therefore the same
+for every burst: its values are those of the registers in the cycle in which
+its first beat is transferred.
 
 4. Arithmetic
 =============
