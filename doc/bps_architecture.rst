@@ -135,7 +135,7 @@ forever. The depth is
 
 .. code-block:: text
 
-   out_depth = N_max + (1 + ceil(PipeBudget / C)) + 4
+   out_depth = N_max + (1 + ceil((PipeBudget - C) / C)) + 4
 
 which is 40 entries in the default build and also gives full rate with no
 output stall. The FIFO can never overflow, because the symbols inside the
@@ -154,34 +154,40 @@ register limits every written value to that range. At N = 1
 and above, the last symbol of a burst is still waiting for its estimate when
 the next start mark closes the burst early, so it can still be given ``tlast``.
 ``s_axis_tready`` is driven from a register. It is computed one cycle ahead
-from the slot spacing, the credit count and the burst state, so it cannot
-depend on the mark of the beat that it will accept. A beat with the start mark
-that arrives while a burst is open is therefore accepted into a one-beat hold
-register. The open burst is closed as if its previous beat had carried
-``tlast``, its N flush slots are issued, and the held beat is issued as the
-first symbol of the next burst in the first slot after the last flush slot.
-The ready stays low from the cycle after the hold is filled until the held
-beat has been issued, and the held beat takes its credit when it is issued.
-A start beat accepted into the hold costs no cycle against a start beat that
-waits at the port, because the held beat issues in the first slot that the
-flush leaves free.
+from the slot spacing, the credit count, the burst state and the hold register
+described below, so it cannot depend on the mark of the beat that it will
+accept. A beat with the start mark that arrives while a burst is open is
+therefore accepted into a one-beat hold register, which keeps the four
+saturated samples and ``tlast``. The slot of that cycle becomes the first flush
+slot of the open burst, which is closed as if its previous beat had carried
+``tlast``. The remaining N - 1 flush slots follow, and the held beat is issued
+as the first symbol of the next burst in the first slot after the last flush
+slot. It takes its credit when it is issued. The ready stays low from the cycle
+after the hold is filled until C - 1 cycles after the held beat has been
+issued. The flush and the held beat therefore use the same slots as a start
+beat that waits at the port for a combinational ready would, and the beat
+after it is accepted in the same cycle. The exception is an empty credit
+count, which holds the ready low, so the hold is filled and the flush started
+only when a credit has returned.
 
 3.5 Register shadow
 -------------------
 
-The CSR presents the live registers to the ingest unit while no burst is busy
-and a shadow copy while one is. The shadow follows the live registers in every
-cycle that is not busy and is frozen from the cycle after a burst's first beat
-until the last flush slot of the burst has been issued. The ingest unit takes
-the burst's values in the cycle of the first beat and passes them down with the
-slot control, so a write during a burst changes nothing before the next burst.
+The ingest unit takes the run-time registers of a burst in the slot of its
+first symbol. It keeps HALF_WINDOW, PILOT_PERIOD and JUMP_THRESHOLD for the
+later slots of the burst and loads the pilot registers from the seeds, so a
+write during a burst changes nothing before the next burst.
 
 A start beat that is taken into the hold register of section 3.4 is
-transferred at the port while the open burst still uses the shadow. The live
-registers of that cycle are copied into a second set, which the next burst
-uses when the held beat is issued. The rule at the port is therefore the same
-for every burst: its values are those of the registers in the cycle in which
-its first beat is transferred.
+transferred at the port N slots before it is issued. The CSR presents the live
+registers to the ingest unit, except while the hold is full, when it presents
+a shadow copy. The shadow follows the live registers in every other cycle, so
+it holds the values of the cycle in which the held beat was transferred. The
+rule at the port is therefore the same for every burst: its values are those of
+the registers in the cycle in which its first beat is transferred. The kept
+fields cost 28 flops in the ingest unit. A second set of all run-time registers
+beside the shadow would give the same rule for 58 flops and a wider
+multiplexer.
 
 4. Arithmetic
 =============

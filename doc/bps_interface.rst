@@ -117,7 +117,8 @@ Bits         Field   Description
 
 ``s_axis_tuser`` marks the first symbol of a burst and ``s_axis_tlast`` the
 last. A beat can carry both. At most one beat is accepted in any C
-consecutive cycles.
+consecutive cycles. ``s_axis_tready`` is driven from a register and does not
+depend on ``s_axis_tvalid``, ``s_axis_tuser`` or ``s_axis_tlast``.
 
 4.2 Output beat
 ---------------
@@ -161,12 +162,16 @@ data that the burst carries. Nothing is carried from one burst to the next.
 
 The block works in slots of C cycles. An accepted symbol starts a slot. At the
 end of a burst of L symbols the block runs N flush slots, which carry no
-symbol, so that the last N symbols get their estimates. The first beat of the
-next burst is accepted after the last flush slot has started, so a burst takes
-L + N slots. The estimate of symbol k is complete in the slot of symbol k + N,
-so a symbol waits for the N symbols after it. The last N symbols of a burst
-leave the block only after its last beat or the start mark of the next burst
-has been seen.
+symbol, so that the last N symbols get their estimates. After a beat with
+``s_axis_tlast`` the first beat of the next burst is accepted in the first slot
+after the last flush slot. A start mark that arrives while a burst is open is
+accepted at once and held. Its slot is the first flush slot of the open burst,
+and it starts its own burst in the first slot after the last flush slot, so the
+next beat is accepted (N + 1) C cycles after it at the earliest. A burst takes
+L + N slots in both cases. The estimate of symbol k is complete in the slot of
+symbol k + N, so a symbol waits for the N symbols after it. The last N symbols
+of a burst leave the block only after its last beat or the start mark of the
+next burst has been seen.
 
 The values of HALF_WINDOW (N), PILOT_PERIOD (K), PILOT_SEED and
 JUMP_THRESHOLD (J) that a burst uses are those of the registers in the cycle
@@ -410,6 +415,10 @@ FRAMING_ERRORS    every framing error of section 8
 DROPPED_EVENTS    every event that found the event FIFO full
 ================  ============================================================
 
+A start beat that is held while a burst is open (section 5.1) is counted in
+SYMBOLS and FRAMING_ERRORS when it is transferred and in BURSTS when its burst
+starts, N slots later.
+
 6.5 Access rules
 ----------------
 
@@ -449,10 +458,11 @@ The following table gives each error case and its outcome.
 =============================  ===============================================
 Case                           Outcome
 =============================  ===============================================
-Start mark while a burst is    The open burst is closed as if its previous
-open                           beat had carried ``s_axis_tlast``, so its last
-                               symbol leaves with ``m_axis_tlast``. The beat
-                               starts a new burst after the flush.
+Start mark while a burst is    The beat is accepted and the open burst is
+open                           closed as if its previous beat had carried
+                               ``s_axis_tlast``, so its last symbol leaves
+                               with ``m_axis_tlast``. The beat starts a new
+                               burst after the flush (section 5.1).
                                FRAMING_ERRORS increments and STATUS.FRAMING is
                                set.
 Beat without start mark while  The beat starts a burst. FRAMING_ERRORS
@@ -491,7 +501,8 @@ Output stream       ``m_axis_tvalid`` stays 0 until a beat is ready
 ``irq_o``           0 until an enabled STATUS bit is set
 ==================  ========================================================
 
-A transaction or transfer in progress when reset is asserted is lost. After
+A transaction or transfer in progress when reset is asserted is lost, and so
+is a held start beat that has not started its burst. After
 release the input stream should start with the first beat of a burst.
 
 10. Concurrent requests

@@ -229,9 +229,9 @@ module kvr_bps_csr
     end
   end
 
-  // The shadow follows the live set while no burst runs and holds it during
-  // a burst, so a write whose response comes after the first beat waits for
-  // the next burst.
+  // The shadow follows the live set and holds it while the ingest keeps a
+  // start beat that arrived in an open burst. A write after that beat then
+  // waits for the burst after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q.half_window <= HalfWidth'(HalfReset);

@@ -73,42 +73,63 @@ module kvr_bps_ingest
   logic   [   GapWidth-1:0] gap_q;
   logic   [   GapWidth-1:0] gap_d;
   logic   [  HalfWidth-1:0] flush_left_q;
+  logic   [  HalfWidth-1:0] flush_count;
+  logic                     hold_q;
+  logic                     hold_d;
+  logic                     hold_last_q;
+  logic   [  HalfWidth-1:0] burst_half_q;
+  logic   [PeriodWidth-1:0] burst_period_q;
+  logic   [  JumpWidth-1:0] burst_jump_q;
+  logic   [  HalfWidth-1:0] half_window;
+  logic   [  JumpWidth-1:0] jump;
 
   logic                     start_mark;
+  logic                     port_fire;
+  logic                     hold_fill;
   logic                     beat_fire;
+  logic                     held_issue;
+  logic                     symbol_issue;
+  logic                     symbol_last;
   logic                     new_burst;
-  logic                     close_early;
   logic                     flush_issue;
+  logic                     last_flush;
   logic                     issue;
 
-  assign start_mark  = s_axis_tuser_i[0];
-  assign close_early = (state_q == StOpen) && s_axis_tvalid_i && start_mark;
+  assign start_mark      = s_axis_tuser_i[0];
+  assign s_axis_tready_o = tready_q;
+  assign port_fire       = s_axis_tvalid_i && tready_q;
 
-  // A start mark while a burst is open is held off combinationally, because
-  // the registered ready cannot know the mark in advance. The open burst is
-  // flushed first and the beat then taken as the first of the next burst.
-  assign s_axis_tready_o = tready_q && !close_early;
-
-  assign beat_fire   = s_axis_tvalid_i && s_axis_tready_o;
-  assign new_burst   = beat_fire && (state_q == StIdle);
-  assign flush_issue = (state_q == StFlush) && (gap_q == '0);
-  assign issue       = beat_fire || flush_issue;
+  // The ready is set a cycle ahead and cannot see the mark of the beat that
+  // it takes. A start mark in an open burst is parked in the hold, its slot
+  // becomes the first flush slot, and it issues in the slot after the flush.
+  assign hold_fill    = port_fire && (state_q == StOpen) && start_mark;
+  assign beat_fire    = port_fire && !hold_fill;
+  assign held_issue   = hold_q && (state_q == StIdle) && (gap_q == '0) && (credits_q != '0);
+  assign symbol_issue = beat_fire || held_issue;
+  assign symbol_last  = held_issue ? hold_last_q : s_axis_tlast_i;
+  assign new_burst    = symbol_issue && (state_q == StIdle);
+  assign flush_issue  = hold_fill || ((state_q == StFlush) && (gap_q == '0));
+  assign flush_count  = (state_q == StFlush) ? flush_left_q : burst_half_q;
+  assign last_flush   = flush_issue && (flush_count == HalfWidth'(1));
+  assign issue        = symbol_issue || flush_issue;
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       StIdle: begin
-        if (beat_fire) begin
-          state_d = s_axis_tlast_i ? StFlush : StOpen;
+        if (symbol_issue) begin
+          state_d = symbol_last ? StFlush : StOpen;
         end
       end
       StOpen: begin
-        if ((beat_fire && s_axis_tlast_i) || close_early) begin
+        if (hold_fill) begin
+          state_d = last_flush ? StIdle : StFlush;
+        end else if (beat_fire && s_axis_tlast_i) begin
           state_d = StFlush;
         end
       end
       StFlush: begin
-        if (flush_issue && flush_left_q == HalfWidth'(1)) begin
+        if (last_flush) begin
           state_d = StIdle;
         end
       end
@@ -116,7 +137,8 @@ module kvr_bps_ingest
     endcase
   end
 
-  assign credits_d = credits_q - CreditWidth'(beat_fire) + CreditWidth'(credit_i);
+  assign credits_d = credits_q - CreditWidth'(symbol_issue) + CreditWidth'(credit_i);
+  assign hold_d    = (hold_q && !held_issue) || hold_fill;
 
   always_comb begin
     gap_d = gap_q;
@@ -129,17 +151,44 @@ module kvr_bps_ingest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      tready_q  <= 1'b0;
-      credits_q <= CreditWidth'(Credits);
-      gap_q     <= '0;
+      state_q     <= StIdle;
+      tready_q    <= 1'b0;
+      credits_q   <= CreditWidth'(Credits);
+      gap_q       <= '0;
+      hold_q      <= 1'b0;
+      hold_last_q <= 1'b0;
     end else begin
       state_q   <= state_d;
-      tready_q  <= (state_d != StFlush) && (gap_d == '0) && (credits_d != '0);
+      tready_q  <= !hold_d && (state_d != StFlush) && (gap_d == '0) && (credits_d != '0);
       credits_q <= credits_d;
       gap_q     <= gap_d;
+      hold_q    <= hold_d;
+      if (hold_fill) begin
+        hold_last_q <= s_axis_tlast_i;
+      end
     end
   end
+
+  // ===========================================================================
+  // Burst registers
+  // ===========================================================================
+
+  // The CSR shows the live set except while a beat is held, so the ingest
+  // keeps the fields that later slots of the burst need.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_half_q   <= '0;
+      burst_period_q <= '0;
+      burst_jump_q   <= '0;
+    end else if (new_burst) begin
+      burst_half_q   <= regs_i.half_window;
+      burst_period_q <= regs_i.period;
+      burst_jump_q   <= regs_i.jump;
+    end
+  end
+
+  assign half_window = new_burst ? regs_i.half_window : burst_half_q;
+  assign jump        = new_burst ? regs_i.jump : burst_jump_q;
 
   // ===========================================================================
   // Burst position
@@ -156,15 +205,13 @@ module kvr_bps_ingest
   logic                   centre_start;
   logic                   retire;
   logic                   pilot;
-  logic                   last_flush;
 
   // lead_q counts the slots of the burst and stops at 2N + 1, where retiring
   // begins. Every field below belongs to a slot after the first.
-  assign emit         = !new_burst && (lead_q >= LeadWidth'(regs_i.half_window));
-  assign centre_start = !new_burst && (lead_q == LeadWidth'(regs_i.half_window));
-  assign retire       = !new_burst && (lead_q > {regs_i.half_window, 1'b0});
-  assign pilot        = emit && (regs_i.period != '0) && (pilot_phase_q == '0);
-  assign last_flush   = flush_issue && (flush_left_q == HalfWidth'(1));
+  assign emit         = !new_burst && (lead_q >= LeadWidth'(burst_half_q));
+  assign centre_start = !new_burst && (lead_q == LeadWidth'(burst_half_q));
+  assign retire       = !new_burst && (lead_q > {burst_half_q, 1'b0});
+  assign pilot        = emit && (burst_period_q != '0) && (pilot_phase_q == '0);
 
   assign pilot_phase_next = pilot_phase_q + 1'b1;
 
@@ -175,10 +222,10 @@ module kvr_bps_ingest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_left_q <= '0;
-    end else if (state_d == StFlush && state_q != StFlush) begin
-      flush_left_q <= regs_i.half_window;
     end else if (flush_issue) begin
-      flush_left_q <= flush_left_q - 1'b1;
+      flush_left_q <= flush_count - 1'b1;
+    end else if (state_d == StFlush && state_q != StFlush) begin
+      flush_left_q <= half_window;
     end
   end
 
@@ -203,7 +250,7 @@ module kvr_bps_ingest
         if (index_q != IndexMax) begin
           index_q <= index_q + 1'b1;
         end
-        pilot_phase_q <= (pilot_phase_next == regs_i.period) ? '0 : pilot_phase_next;
+        pilot_phase_q <= (pilot_phase_next == burst_period_q) ? '0 : pilot_phase_next;
       end
       if (pilot) begin
         lfsr_x_q <= lfsr_step(lfsr_x_q);
@@ -219,10 +266,20 @@ module kvr_bps_ingest
   slot_t                    slot_q;
   logic                     slot_valid_q;
   sample_t [Components-1:0] sample;
+  sample_t [Components-1:0] hold_sample_q;
+  sample_t [Components-1:0] symbol;
 
   for (genvar i = 0; i < Components; i++) begin : g_sample
     assign sample[i] = saturate(s_axis_tdata_i[16*i+:16]);
   end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_fill) begin
+      hold_sample_q <= sample;
+    end
+  end
+
+  assign symbol = held_issue ? hold_sample_q : sample;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,14 +294,14 @@ module kvr_bps_ingest
   always_ff @(posedge clk_i) begin
     if (issue) begin
       slot_q.valid            <= 1'b1;
-      slot_q.sym.xi           <= beat_fire ? sample[0] : '0;
-      slot_q.sym.xq           <= beat_fire ? sample[1] : '0;
-      slot_q.sym.yi           <= beat_fire ? sample[2] : '0;
-      slot_q.sym.yq           <= beat_fire ? sample[3] : '0;
-      slot_q.slot.sym_valid   <= beat_fire;
+      slot_q.sym.xi           <= symbol_issue ? symbol[0] : '0;
+      slot_q.sym.xq           <= symbol_issue ? symbol[1] : '0;
+      slot_q.sym.yi           <= symbol_issue ? symbol[2] : '0;
+      slot_q.sym.yq           <= symbol_issue ? symbol[3] : '0;
+      slot_q.slot.sym_valid   <= symbol_issue;
       slot_q.slot.first       <= new_burst;
       slot_q.slot.retire      <= retire;
-      slot_q.slot.half_window <= regs_i.half_window;
+      slot_q.slot.half_window <= half_window;
       slot_q.slot.ctl.emit    <= emit;
       slot_q.slot.ctl.start   <= centre_start;
       slot_q.slot.ctl.last    <= last_flush;
@@ -252,7 +309,7 @@ module kvr_bps_ingest
       slot_q.slot.ctl.quad_x  <= lfsr_x_q[QuadWidth-1:0];
       slot_q.slot.ctl.quad_y  <= lfsr_y_q[QuadWidth-1:0];
       slot_q.slot.ctl.index   <= index_q;
-      slot_q.slot.ctl.jump    <= regs_i.jump;
+      slot_q.slot.ctl.jump    <= jump;
     end
   end
 
@@ -272,15 +329,16 @@ module kvr_bps_ingest
       stat_q <= '0;
     end else begin
       stat_q.burst   <= new_burst;
-      stat_q.symbol  <= beat_fire;
-      stat_q.framing <= (new_burst && !start_mark) || close_early;
+      stat_q.symbol  <= port_fire;
+      stat_q.framing <= (beat_fire && state_q == StIdle && !start_mark) || hold_fill;
     end
   end
 
-  // Busy is the burst state itself, so it needs no register of its own
+  // Busy tells the CSR to present its shadow, which holds the registers of
+  // the cycle in which the held beat was transferred.
   always_comb begin
     stat_o      = stat_q;
-    stat_o.busy = state_q != StIdle;
+    stat_o.busy = hold_q;
   end
 
   // ===========================================================================
@@ -300,21 +358,45 @@ module kvr_bps_ingest
   a_credit_no_wrap :
   assert property (disable iff (!rst_ni) !(credit_i && credits_q == CreditWidth'(Credits)));
 
-  a_fire_with_credit :
-  assert property (disable iff (!rst_ni) beat_fire |-> credits_q != '0);
+  a_symbol_with_credit :
+  assert property (disable iff (!rst_ni) symbol_issue |-> credits_q != '0);
+
+  // The ready is a flop whose value was decided from the state alone
+  a_ready_from_state :
+  assert property (disable iff (!rst_ni) s_axis_tready_o |-> !hold_q && state_q != StFlush
+      && gap_q == '0 && credits_q != '0);
 
   // No accepted beat and no slot start within C - 1 cycles of the previous
   a_slot_spacing :
   assert property (disable iff (!rst_ni) issue |=> !issue [* SlotCycles - 1]);
 
   a_beat_spacing :
-  assert property (disable iff (!rst_ni) beat_fire |=> !beat_fire [* SlotCycles - 1]);
+  assert property (disable iff (!rst_ni) port_fire |=> !port_fire [* SlotCycles - 1]);
 
   a_slot_latency :
   assert property (disable iff (!rst_ni) issue |-> ##Latency slot_o.valid);
 
-  a_no_start_while_open :
-  assert property (disable iff (!rst_ni) beat_fire && state_q == StOpen |-> !start_mark);
+  a_open_start_held :
+  assert property (disable iff (!rst_ni)
+      port_fire && state_q == StOpen && start_mark |=> hold_q && state_q != StOpen);
+
+  a_hold_fill_source :
+  assert property (disable iff (!rst_ni) !hold_q ##1 hold_q |-> $past(
+      port_fire && start_mark && state_q == StOpen
+  ));
+
+  a_hold_no_accept :
+  assert property (disable iff (!rst_ni) hold_q |-> !s_axis_tready_o);
+
+  a_held_after_flush :
+  assert property (disable iff (!rst_ni)
+      last_flush && hold_d ##SlotCycles credits_q != '0 |-> held_issue);
+
+  a_held_issued_once :
+  assert property (disable iff (!rst_ni) held_issue |=> !hold_q);
+
+  a_hold_kept :
+  assert property (disable iff (!rst_ni) hold_q && !held_issue |=> hold_q);
 
   a_flush_count :
   assert property (disable iff (!rst_ni) state_q == StFlush |-> flush_left_q != '0);
@@ -323,9 +405,9 @@ module kvr_bps_ingest
   assert property (disable iff (!rst_ni) new_burst |-> regs_i.half_window != '0
       && regs_i.half_window <= HalfWidth'(Cfg.MaxHalfWindow));
 
-  // The burst reads its registers from the CSR shadow while busy
+  // The CSR shadow holds the registers of the held beat until it issues
   a_regs_held :
-  assert property (disable iff (!rst_ni) stat_o.busy |-> $stable(regs_i));
+  assert property (disable iff (!rst_ni) hold_q |-> $stable(regs_i));
 `endif
 
 endmodule

@@ -179,7 +179,8 @@ package kvr_bps_pkg;
     logic [JumpWidth-1:0]   jump;
   } kvr_bps_regs_t;
 
-  // Ingest activity for the counters and the register shadow
+  // Ingest activity for the counters, and busy while a held start beat
+  // needs the register shadow
   typedef struct packed {
     logic busy;
     logic burst;
