@@ -85,9 +85,9 @@ Field               Symbol   Default   Legal and tested values
 ==================  =======  ========  ==========================================
 ``TestPhases``      B        32        16, 32, 64
 ``PhasesPerCycle``  G        8         4, 8, 16, with G at most B / 2
-``SampleWidth``     W        8         8 to 10 (8 and 10 tested)
+``SampleWidth``     W        8         8 to 10
 ``DistWidth``       D        6         5 to 7
-``MaxHalfWindow``   N_max    31        3, 7, 15, 31 (31 and 3 tested)
+``MaxHalfWindow``   N_max    31        3, 7, 15, 31
 ``EventDepth``      E        8         8
 ==================  =======  ========  ==========================================
 

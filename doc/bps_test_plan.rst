@@ -79,12 +79,17 @@ Command                                     Action
                                             is given, and check the response
 ``rd ADDR DATA MASK RESP``                  Read and check data under the mask
                                             and the response. DATA may list
-                                            choices joined by ``|``.
+                                            choices joined by ``|``, or three
+                                            groups joined by ``/`` that the
+                                            last timed access picks.
 ``wrrd WA WD WRESP RA RD RMASK RRESP``      Write and read presented in the
                                             same cycle
 ``poll ADDR DATA MASK``                     Read until the data matches
 ``in START LAST DATA``                      Queue one input beat
 ``out LAST USER DATA``                      Queue one expected output beat
+``outif ORDERS LAST USER DATA``             Queue the beat only when the order
+                                            of the last timed access is one of
+                                            the digits in ORDERS
 ``outwait COUNT``                           Wait for COUNT output beats since
                                             reset
 ``outcount LOW HIGH``                       Check the output beats since reset
@@ -94,14 +99,41 @@ Command                                     Action
                                             expected output beat
 ``wait CYCLES``                             Idle cycles
 ``reset CYCLES``                            Reset in the middle of traffic
-``irq LEVEL``                               Check ``irq_o``
+``irq LEVEL``                               Check ``irq_o``, one level or three
+                                            joined by ``/``
 ``irqwait LEVEL CYCLES``                    Check ``irq_o`` reaches the level
                                             within CYCLES
 ``traffic GAP STALL``                       Change the gap and stall
                                             percentages
 ``sinkhold CYCLES``                         Hold ``m_axis_tready`` low
 ``mark NAME``                               Print the cycle
+``anchor``                                  Start counting events from here
+``learn KIND COUNT``                        Wait for event COUNT of KIND and
+                                            keep its cycle after the anchor
+``timed KIND COUNT OFFSET ACCESS``          Start ACCESS (a ``wr`` or ``rd``
+                                            command) in the background, aimed
+                                            OFFSET cycles from the learned
+                                            event
+``timedwait``                               Wait for the timed access and its
+                                            event, then check the response
 ==========================================  ===================================
+
+The kinds of event are ``in`` (an input beat accepted at the port) and the
+strobes ``symbol``, ``burst``, ``framing``, ``slip`` and ``pilot`` on the ports
+of the ``u_csr`` instance, which the testbench reads by hierarchical reference.
+A register access acts at the clock edge that raises its response, and a
+strobe at the edge after its cycle, so the two meet when the response rises in
+the cycle after the strobe. A first input beat uses the registers of its own
+cycle, so a write meets it when the response rises in the cycle of the
+transfer. ``timedwait`` names the order (0 access first, 1 same cycle, 2 event
+first) from the cycles that it saw, and the order picks the expected group.
+Where the specification leaves the order free, the group of the same cycle
+holds two values, and the one that was read decides the later groups as
+order 0 or 2.
+
+An order case repeats one stimulus from reset with the input always valid and
+the output always ready. The first pass learns the cycle of the event after
+the anchor, and each later pass aims the access at one offset from -3 to +3.
 
 Reset is asserted at a falling clock edge, and every ready and valid output,
 ``m_axis_tlast`` and ``irq_o`` must be 0 before the next rising edge. At the
@@ -114,7 +146,8 @@ generator starts a new model segment with the reset values of every register.
 A burst uses the registers that the generator holds when its first beat is
 queued. Before a write of a run-time register, the generator inserts
 ``inwait`` when a burst start may still wait in the queue, so the write
-never races the first beat of a burst.
+never races the first beat of a burst. Only ``first_beat_writes`` places a
+write against a first beat, with ``timed``.
 
 2.3 Protocol checks
 -------------------
@@ -137,6 +170,11 @@ Held outputs                     An output beat, a write response and a read
                                  accepted
 Output order                     Every output beat equals the next expected
                                  beat
+Input ready                      ``s_axis_tready`` keeps its value while
+                                 ``s_axis_tvalid``, ``s_axis_tuser`` and
+                                 ``s_axis_tlast`` are flipped and restored in
+                                 turn between two edges in every cycle out of
+                                 reset
 ===============================  ==============================================
 
 3. Reference model
@@ -221,6 +259,17 @@ Case                      Content and checks                                  Co
 ``framing_errors``        Start mark in an open burst, beats outside a        Section 8
                           burst, FRAMING_ERRORS, STATUS.FRAMING, irq_o
 ``one_symbol_bursts``     Twelve bursts with both marks on one beat, K = 1    Section 4.1
+``window_bursts``         Back-to-back bursts of exactly 2N + 1 symbols at    Sections 5.1, 11
+                          N of 1, 2 and N_max, then one burst of 4,096
+                          symbols at N_max
+``output_full``           64 one-symbol bursts at N = 1 and K = 1 while the   Section 4
+                          output is held for 4,000 cycles, so every output
+                          entry and input credit is taken
+``restart_marks``         Start marks right after a start, after one beat,    Sections 5.1, 8
+                          at random positions, back to back, after tlast
+                          and on one-symbol bursts, at N of 1, 2, 4, 9 and
+                          N_max under five gap and stall settings.
+                          FRAMING_ERRORS, STATUS.FRAMING, events, irq_o.
 ``quarter_slips``         One quarter or half-turn step per pilot interval    BR-7, section 5.5
                           in X, Y and both. Detection at the closing pilot,
                           correction from there on, events in order,
@@ -240,6 +289,19 @@ Case                      Content and checks                                  Co
                           ignored bits and strobes, address bits 1 and 0,
                           same-cycle
                           write and read, counters and CNT_CLEAR
+``event_orders``          EVENT read of an empty FIFO, of a FIFO with one     Sections 7, 10
+                          event and of a full FIFO, and a write of 1 to
+                          STATUS.SLIP, each at offsets -3 to +3 from a slip.
+                          EVENT_FILL, DROPPED_EVENTS, STATUS, irq_o and the
+                          events read after.
+``count_orders``          Write of 1 to STATUS.FRAMING at offsets -3 to +3    Sections 6.4, 10
+                          from a framing error, and CNT_CLEAR at offsets -3
+                          to +3 from the SYMBOLS and from the BURSTS
+                          increment of a beat
+``first_beat_writes``     HALF_WINDOW write with its response at offsets -3   Sections 5.1, 10
+                          to +3 from the first beat of a burst. The burst
+                          takes the new N when the response is valid in that
+                          cycle or earlier, and the next burst always does.
 ``reset_traffic``         Reset with beats in flight and with the output      Section 9
                           held, register and counter values after reset,
                           a stream beat, a write and a read from the release
@@ -252,22 +314,33 @@ Case                      Content and checks                                  Co
 
 ``make -C dv/bps params`` builds the configurations below and runs the cases
 ``worked_example``, ``short_bursts``, ``half_window_limits``,
-``full_scale_noise``, ``quarter_slips``, ``start_after_gap`` and
-``access_rules`` on each, bit-exact against the model of that configuration.
-``decision_boundaries`` runs on every build except ``b64_g16_w8_d7_n3``. A
-window of 7 symbols at B = 64 cannot hold the phase index against the pull of
-the boundary points, so the generator cannot place them there.
+``full_scale_noise``, ``quarter_slips``, ``start_after_gap``, ``access_rules``
+and ``decision_boundaries`` on each, bit-exact against the model of that
+configuration. Together the builds take every legal value of each build
+parameter of the Kinvara-BPS Interface Specification, section 3 (B of 16, 32
+and 64, G of 4, 8 and 16, W of 8, 9 and 10, D of 5, 6 and 7, N_max of 3, 7, 15
+and 31), and every window sum width from 8 to 13 bits.
+
+A window of 7 symbols at B = 64 cannot hold the phase index against many of
+the boundary points of ``decision_boundaries``. Wherever a point moves the
+phase index, the generator gives it a new target of the same kind (exactly on
+a boundary, deciding otherwise on the rounded point, or neither) near another
+boundary, taking the one of six candidates whose distance drops least within
+two test phases. At ``b64_g16_w8_d7_n3`` every product exactly on a boundary
+then lies on the boundary at 0, so the other six boundaries are met there only
+by products next to them.
 The following table lists the builds, named b<B>_g<G>_w<W>_d<D>_n<N_max>.
 
 ======================  =====  ==============================================
 Build                   C      Purpose
 ======================  =====  ==============================================
 ``b16_g8_w8_d6_n31``    2      N = 1 at C = 2 (BR-5, BR-6)
-``b16_g4_w10_d5_n31``   4      B 16 with W 10 and D 5
-``b32_g16_w10_d7_n31``  2      D 7 with full-scale noise at N = 31 (BR-4)
+``b16_g4_w9_d5_n7``     4      W 9 and N_max 7
+``b32_g16_w10_d7_n31``  2      D 7 with full-scale noise at N = 31 (BR-4),
+                               widest window sum
 ``b64_g16_w8_d7_n3``    4      B 64 and N_max 3
-``b64_g4_w10_d6_n31``   16     Longest slot
-``b32_g4_w8_d5_n3``     8      D 5 and N_max 3
+``b64_g4_w10_d6_n15``   16     Longest slot and N_max 15
+``b32_g4_w8_d5_n3``     8      D 5 and N_max 3, narrowest window sum
 ======================  =====  ==============================================
 
 4.3 Performance and accuracy
@@ -293,7 +366,9 @@ rounding is reported beside it.
 ===============
 
 ``kvr_bps_tb_checks`` counts the port events below in every run. The ``test``
-target adds them over the whole case set and fails when one is never hit.
+target adds them over the whole case set and fails when one is never hit. The
+same-cycle points take the cycles of an access and of a CSR strobe as in
+section 2.2.
 
 =====================  ========================================================
 Cover point            Event
@@ -319,7 +394,76 @@ Cover point            Event
 ``in_from_release``    Input beat accepted at edge 2
 ``aw_from_release``    Write address accepted at edge 2
 ``ar_from_release``    Read address accepted at edge 2
+``in_restart``         Start mark accepted while a burst is open
+``in_restart_twice``   The same, right after another start mark
+``ready_probe_open``   Input ready probed while high in an open burst
+``same_event_read``    EVENT read in the cycle of a slip event
+``same_full_read``     The same with the event FIFO full
+``same_status_clear``  Write of 1 to a STATUS bit in the cycle of its set
+``same_count_clear``   CNT_CLEAR in the cycle of a SYMBOLS or BURSTS increment
+``same_write_start``   Run-time write response valid in the cycle of a first
+                       beat
+``next_write_start``   The same one cycle after the first beat
 =====================  ========================================================
+
+Coverage builds add cover points of their own. The files ``kvr_bps_*cover.sv``
+in ``dv/coverage`` bind them into ``kvr_bps_top`` and into the units, where
+they watch the ports of the unit and, for the event FIFO and the output FIFO,
+its fill. The metric and window points are also bound into the unit
+testbenches. The rows of ``dv/coverage/cover_points.txt`` name expression
+points of the RTL. ``make -C dv/coverage bps-coverage`` fails when any point
+below is never hit. The following table lists them, with N the half window of
+the burst.
+
+================================  ============================================
+Cover point                       Event
+================================  ============================================
+``cov_bps_burst_one``             Burst of one symbol closed at the input
+``cov_bps_burst_short``           Burst of 2 to 2N symbols closed
+``cov_bps_burst_window``          Burst of exactly 2N + 1 symbols closed
+``cov_bps_burst_4096``            Burst of 4,096 symbols closed
+``cov_bps_framing_start_open``    Start mark accepted while a burst is open
+``cov_bps_framing_no_start``      Beat without start mark accepted while no
+                                  burst is open
+``cov_bps_output_held_long``      Output beat held for more cycles than the
+                                  output FIFO has entries
+``cov_bps_reset_mid_burst``       Reset asserted in an open burst
+``cov_bps_write_after_reset``     AW and W accepted at edge 2
+``cov_bps_read_after_reset``      AR accepted at edge 2
+``cov_bps_beat_after_reset``      Input beat accepted at edge 2
+``cov_bps_pilot_off``             Output burst closed without a pilot (K = 0)
+``cov_bps_pilot_every``           Output burst of two or more symbols, all
+                                  pilots (K = 1)
+``cov_bps_pilot_period``          Output burst closed with pilots and other
+                                  symbols (K above 1)
+``cov_bps_half_window_one``       First slot of a burst with N = 1 (ingest)
+``cov_bps_half_window_max``       First slot of a burst with N = N_max
+                                  (ingest)
+``cov_bps_slip_x_plus_one``       Slip of +1 quarter turn in X (derotator)
+``cov_bps_slip_x_plus_two``       Slip of +2 quarter turns in X
+``cov_bps_slip_x_minus_one``      Slip of -1 quarter turn in X
+``cov_bps_slip_y_plus_one``       Slip of +1 quarter turn in Y
+``cov_bps_slip_y_plus_two``       Slip of +2 quarter turns in Y
+``cov_bps_slip_y_minus_one``      Slip of -1 quarter turn in Y
+``cov_bps_jump_x``                Jump flag in X (tracker)
+``cov_bps_jump_y``                Jump flag in Y (tracker)
+``cov_bps_event_full``            Event FIFO full (CSR)
+``cov_bps_event_overflow``        Slip event dropped by a full FIFO
+``cov_bps_event_push_both``       X and Y events written in one cycle
+``cov_bps_event_drop_both``       X and Y events dropped in one cycle
+``cov_bps_event_drop_y_only``     Y event dropped while the X event of the
+                                  same pilot, if any, was written
+``cov_bps_output_all_credits``    Every output FIFO entry and output register
+                                  taken (egress)
+``cov_bps_output_skid``           Read data caught by the skid register
+``cov_bps_window_half_one``       First slot with N = 1 (window)
+``cov_bps_window_half_max``       First slot with N = N_max (window)
+``cov_bps_window_retire_max``     Retiring slot with N = N_max (window)
+``cov_bps_window_flush_slot``     Flush slot without a symbol (window)
+``cov_bps_metric_back_to_back``   Slots exactly C cycles apart (metric)
+``cov_bps_metric_saturated``      Distance at its saturated value (metric)
+``cov_bps_metric_zero``           Distance of zero (metric)
+================================  ============================================
 
 6. Review findings
 ==================
@@ -415,6 +559,37 @@ fixed-point model gives the same ratio as the RTL in both builds. The design
 that decided the rounded point made 1.139e-2 in the default build and missed
 the limit.
 
+``make -C dv/coverage bps-coverage`` runs the model self-tests, the
+top-level cases at the default build and the unit cases, all in coverage
+builds, and merges their data. Only the block's own files are measured, and
+the shared RAM and clock-gate wrappers count in the decoder's report.
+``kvr_bps_top.sv`` has no line or branch point. The exclusions and their
+reasons are listed in ``dv/coverage/bps_exclusions.lcovrc``. They are
+constant functions that run only at elaboration and functions whose branches
+all end in return, where Verilator records no hit. The last run took 309 s
+with two jobs, every run passed and every cover point of section 5 was hit.
+The following table gives its figures after the exclusions, with the figures
+before them in brackets.
+
+=========================  ======================  ======================
+File                       Lines                   Branches
+=========================  ======================  ======================
+``kvr_bps_csr.sv``         154 of 154 (154/154)    68 of 68 (68/68)
+``kvr_bps_derot.sv``       94 of 94 (106/134)      26 of 26 (27/34)
+``kvr_bps_egress.sv``      62 of 62 (62/62)        26 of 26 (26/26)
+``kvr_bps_ingest.sv``      124 of 124 (126/129)    65 of 65 (66/67)
+``kvr_bps_metric.sv``      33 of 33 (33/41)        76 of 76 (76/98)
+``kvr_bps_metric_pol.sv``  22 of 22 (25/52)        58 of 58 (64/132)
+``kvr_bps_track.sv``       25 of 25 (25/25)        14 of 14 (14/14)
+``kvr_bps_window.sv``      85 of 85 (85/85)        228 of 228 (228/228)
+Total                      599 of 599 (616/682)    561 of 561 (569/667)
+=========================  ======================  ======================
+
+The expression point ``(skid_valid_q==1 && rd_valid_q==1)`` of the skid load
+in ``kvr_bps_egress.sv`` was never hit. A read is issued only while at most
+one output register is taken, so read data never meets a full skid register.
+Expression points do not count in the figures.
+
 10. Not tested
 ==============
 
@@ -423,17 +598,235 @@ The following table lists what the cases leave out and why.
 ==========================================  =====================================
 Item                                        Reason
 ==========================================  =====================================
-Same-cycle EVENT read and new event, full   The scripts cannot place a register
-FIFO with a read, STATUS set with W1C,      access in a given cycle of the
-CNT_CLEAR with an increment, counter read   datapath, so these orders are not
-during an increment                         forced
-A write whose response is valid exactly     Same reason. The cases keep writes
-in the cycle of a first beat                and burst starts apart.
+Counter read during an increment            The order is free, and the cases
+                                            read the counters only when idle
+CNT_CLEAR against the increments of         Forced only against SYMBOLS and
+PILOTS, the slip counters, FRAMING_ERRORS   BURSTS
+and DROPPED_EVENTS
+STATUS.OVERFLOW set with its clear          Forced only for SLIP and FRAMING
 Counter wrap at 2^32                        Needs 2^32 events
 N_max of 7 and 15                           Legal but outside the builds the
                                             project keeps
 Reset in mid-run in the unit testbenches    Reset under traffic is covered at the
                                             top level (``reset_traffic``)
-Coverage, formal proofs and layout of the   Not yet run for the block
-block
+Formal proofs other than section 11, and    Not yet run for the block
+layout of the block
 ==========================================  =====================================
+
+11. Formal proofs
+=================
+
+11.1 Register rules of kvr_bps_csr
+----------------------------------
+
+``dv/formal/bps/kvr_bps_csr_fv.sby`` proves the same-cycle register rules of
+the Kinvara-BPS Interface Specification, sections 5.1, 7 and 10, on
+``kvr_bps_csr`` alone in the default build (E = 8). The cycle in which a slip
+or a count reaches the CSR is not visible at the top ports, so these orders are
+proved on the unit rather than forced at the top level. Every input is free
+except for two assumptions: the master keeps the AXI4-Lite rule that a valid
+stays with its payload until it is taken, and a slip comes only with its
+pilot. ``in_stat_i`` is left entirely free, so ``busy`` may rise and fall in
+any cycle. Reset is applied in the first cycle only.
+
+The harness contains a reference model of the registers written from the
+specification. It keeps the run-time registers, IRQ_ENABLE, a sticky STATUS,
+the seven counters and an event queue of E entries with the oldest event first,
+and it predicts every read data word, every response code, ``irq_o`` and
+``regs_o``. A write or read is taken as served in the cycle before its response
+turns valid. In that cycle the model applies the write first and then the
+events and the read. A read of STATUS, EVENT_FILL or a counter may return the
+value before or after the events of its cycle. An EVENT read of an empty queue
+in the cycle of a new event may return the event or VALID 0, and the model
+follows the order that the unit chose. An event is kept only while the queue
+holds fewer than E events at the start of the cycle, so a read in the same
+cycle does not make room for it. While ``busy`` is low, ``regs_o`` must equal the
+registers of the model. While it is high, ``regs_o`` must hold the registers of
+the model in the last cycle before it rose, which is the cycle in which the
+ingest unit transferred the first beat whose values are held.
+
+The following table lists the properties. All of them are proved together by
+k-induction of depth 3 with nine helper invariants, which tie the model to the
+registers, the event FIFO pointers and the held requests of the unit. The last
+column names the deliberate test bug that shows each property failing.
+
+===================  ==========================================  ======  ========================
+Property             Rule                                        Result  Deliberate test bug
+===================  ==========================================  ======  ========================
+``a_read_data``      Read data equals the model, within the      Proved  ``read_data_empty``,
+                     freedom of section 10                               ``read_data_duplicate``
+``a_read_resp``      SLVERR exactly for unmapped reads           Proved  ``read_resp``
+``a_write_resp``     SLVERR exactly for unmapped writes          Proved  ``write_resp``
+``a_write_request``  No write response without a write           Proved  ``write_request``
+``a_read_request``   No read response without a read             Proved  ``read_request``
+``a_write_first``    A write taken on both channels by the       Proved  ``write_first``
+                     cycle of a read address is served first
+``a_request_bound``  Held requests fit the two entries per       Proved  ``request_bound``
+                     channel of the harness
+``a_irq``            ``irq_o`` equals any STATUS bit with its    Proved  ``irq_late``
+                     enable, one cycle after a change
+``a_burst_regs``     ``regs_o`` holds the values of the cycle    Proved  ``burst_live``,
+                     of the first beat while ``busy``                    ``burst_shadow``
+``a_status``         STATUS and IRQ_ENABLE equal the model, a    Proved  ``status_clear_wins``,
+                     set wins over a write of 1                          ``status_overflow_y``
+``a_counters``       Counters equal the model, CNT_CLEAR wins    Proved  ``count_over_clear``,
+                     over an increment                                   ``dropped_once``
+``a_events``         Event FIFO equals the model, X before Y,    Proved  ``read_makes_room``,
+                     a read does not make room                           ``y_before_x``
+===================  ==========================================  ======  ========================
+
+The cover task reaches each meeting of the rules: an EVENT read with a new
+event into an empty, a partly filled and a full FIFO, both slips of a pilot
+with room for one, a W1C of a STATUS bit in the cycle of its set, CNT_CLEAR in
+the cycle of an increment, a write and a read of one register taken in one
+cycle, a write response valid in the cycle of a first beat and one cycle
+later, the rise and the fall of ``irq_o``, and a counter read during an
+increment.
+
+``dv/formal/bps/kvr_bps_csr_fv_bugs.sh BUILD`` applies each deliberate test bug
+of ``kvr_bps_csr_fv_bugs.tsv`` with one sed script to a copy of the RTL and
+runs a bounded check of 12 cycles with only the named property and without the
+helper invariants. A row passes when exactly that property fails. The test bugs
+are never applied to the product.
+
+The core also states the properties as concurrent assertions. The testbench
+``kvr_bps_csr_fv_tb``, built with ``verilator --binary --timing --assert``
+from the package, the unit, the core and the testbench, runs them for 200,000
+cycles of random traffic with the served flags taken from the unit. It fails
+on any failed check and when a cover point of the cover task is never hit.
+
+The following table gives the figures of the last runs on one core.
+
+==========================================  ==================================
+Run                                         Result
+==========================================  ==================================
+``kvr_bps_csr_fv:prove``                    Pass, 159 s (induction 155 s)
+``kvr_bps_csr_fv:cover``                    Pass, every point by step 7,
+                                            85 s
+``kvr_bps_csr_fv_bugs.sh``                  17 of 17 test bugs caught by
+                                            their property, 253 s in all
+``kvr_bps_csr_fv_tb``                       Pass, every cover point hit
+==========================================  ==================================
+
+The proof does not cover a reset after the first cycle or a unit that holds
+more than two requests per channel.
+
+11.2 Symbol flow of kvr_bps_top
+-------------------------------
+
+``dv/formal/bps/kvr_bps_flow_fv.sby`` proves four properties of the whole
+``kvr_bps_top`` at B = 16, G = 8 and N_max = 3, where C = 2 and the output
+FIFO, the credit count and the symbol store all hold 16 entries. Every input
+is free and no assumption is made, so the AXI4-Lite master may write any
+register in any cycle and the stream source may change or drop a beat before
+it is taken. Reset is applied in the first cycle only. The harness counts the
+accepted symbols that have not yet been read from the symbol store, written
+into the output FIFO or sent at the output port.
+
+The following table lists the properties. Each is proved by k-induction of
+depth 12 with the smtbmc engine and yices, together with all 18 helper
+invariants. The last column names the deliberate test bug of
+``kvr_bps_flow_bugs.tsv`` that shows the property failing.
+
+====  ==========================================  ======  ===========================
+ID    Property                                    Result  Deliberate test bug
+====  ==========================================  ======  ===========================
+P1    A watched symbol is the first symbol on     Proved  ``p1_store_read_address``,
+      the slot bus after its transfer, its store          the store read at the
+      read returns it, and it leaves once, as             write pointer
+      the output beat that follows exactly the
+      symbols accepted before it, with the
+      data, user bits and ``tlast`` that the
+      FIFO received for it
+P2    No output FIFO write while the FIFO holds   Proved  ``p2_fifo_shallow``, a FIFO
+      its depth in entries                                of 4 entries
+P3    Credits + symbols in flight + held beats    Proved  ``p3_credit_while_held``, a
+      + a credit on its way back = 16, plus 1             credit for every cycle with
+      while a start beat waits in the hold                a valid head
+      register
+P4    A beat presented while the output is        Proved  ``p4_ready_all_credits``,
+      ready and no flush runs is never kept               ready only with every
+      waiting for 4 cycles in a row                       credit back
+====  ==========================================  ======  ===========================
+
+The watched symbol of P1 is the first accepted beat at which a free input
+``pick`` is high, so the proof covers every beat of every trace. From then on
+the choice is fixed. A beat counts as held from its FIFO write until it leaves
+the output register, and its credit counts as on its way back for the one
+cycle after it leaves. A start beat in the hold register of the Kinvara-BPS
+Architecture, section 3.4, has been transferred but takes its credit only when
+it issues, which is why P3 adds it. For P4 a beat with ``tlast`` ends its
+burst and a start beat transferred in an open burst ends that burst, and each
+end starts a flush that runs until a slot with the last flag appears on the
+slot bus. A held start beat with ``tlast`` is therefore followed by two
+flushes. These ends are seen at the ports and on the slot bus only. The cover
+task reaches three waiting cycles, so the bound of P4 is exact.
+
+The helper invariants state the following:
+
+- The symbols in flight are the held start beat, the symbol on the slot bus,
+  the store fill and the three stages of the derotator. The unread symbols
+  equal the held start beat, the emitting slots between the slot bus and the
+  store read and the emitting slots still to be issued, which follow from the
+  burst state, the burst's half window, the slot count and the flush count of
+  the ingest unit.
+- The emitting slots in flight are counted at the last distance beat of each
+  slot in the metric, window and track pipelines.
+- The half window lies between 1 and N_max in the live and shadow registers
+  of the CSR and, during a burst, in the ingest unit's copy. The slot and
+  flush counts of the ingest unit stay within their ranges for the burst
+  state. A held start beat never coexists with an open burst and always has a
+  credit, so it issues in the first slot after the flush.
+- The port-side burst and flush counts of P4 match the burst state, the last
+  flush slot and the held beat's ``tlast``.
+- The FIFO count matches its pointers, a full skid register has a full head
+  and no read in flight, and the credit equation of P3 holds, which the other
+  three proofs use.
+- The watched symbol sits in the hold register, on the slot bus or at its
+  place in the symbol store, and its beat at its place in the FIFO memory or
+  one of the output registers, with as many beats ahead of it as the port
+  counts say.
+
+Two cut points remove the arithmetic that no property reads. The window's
+estimate is cut where the track unit takes it (``u_track.test``), and the
+derotator's products are cut after the multiply (``u_derot.sum_q``). A cut
+point drives its net with a free value in every cycle, so it can only add
+behaviours, and a property that holds with the cut also holds without it. No
+property depends on these values, because P1 compares the beat with the one
+that the FIFO received, whatever its content. The distance metric, the window
+sums, the distance history and the argmin then have no reader and fall out of
+the model. Every control path, the symbol store, the FIFO memory and the CSR
+remain as written.
+
+``make -C dv/formal/bps flow-bugs`` (also run at the end of ``formal``)
+applies each deliberate test bug with one sed expression to a copy of the RTL
+in the build folder and runs a bounded check of 32 cycles with the named
+property alone. A row passes when the check fails. The test bugs are never
+applied to the product.
+
+``kvr_bps_flow_checks`` states P1 to P4 as concurrent assertions, and
+``kvr_bps_flow_bind.sv`` binds it into ``kvr_bps_top``. In simulation P1 is
+checked for every symbol, with queues of the accepted symbols and of the
+written beats in place of the one watched symbol. With both files added to
+the testbench build, every case of ``make -C dv/bps test`` passed at
+``b16_g8_w8_d6_n3`` (37 runs), and with ``p3_credit_while_held`` applied
+``a_flow_credits`` stopped ``short_bursts`` and ``random_traffic``.
+
+The following table gives the figures of the last runs on one core each.
+
+===========================  ==========================================
+Run                          Result
+===========================  ==========================================
+``kvr_bps_flow_fv:p1``       Pass, 19 s
+``kvr_bps_flow_fv:p2``       Pass, 27 s
+``kvr_bps_flow_fv:p3``       Pass, 24 s
+``kvr_bps_flow_fv:p4``       Pass, 24 s
+``kvr_bps_flow_fv:cover``    Pass, every point by cycle 37, 44 s
+``kvr_bps_flow_bugs.sh``     4 of 4 test bugs caught, 34 s in all
+===========================  ==========================================
+
+The proofs hold for this one build only. The bound of 4 cycles in P4 is
+proved at C = 2, and the concurrent assertion takes C + 2 for other builds
+without proof. Many helper invariants name internal registers of the ingest
+unit, the pipelines and the egress unit, so a change to those units may need
+new invariants even where the properties still hold.

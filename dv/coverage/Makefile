@@ -17,7 +17,12 @@ TB_DATA := $(BUILD)/tb/$(CONFIG)/coverage
 # to let the exclusion list apply
 LCOV    := lcov --branch-coverage --rc c_file_extensions=sv
 
-.PHONY: coverage runs report tb clean
+# Kinvara-BPS, with its own data, figures, exclusions and gate
+BPS_BUILD  := $(BUILD)/bps
+BPS_CONFIG := b32_g8_w8_d6_n31
+BPS_DATA   := $(BPS_BUILD)/tb/$(BPS_CONFIG)/coverage
+
+.PHONY: coverage runs report tb clean bps-coverage bps-runs bps-unit bps-tb bps-report
 
 # =============================================================================
 # Full flow
@@ -86,6 +91,74 @@ report:
 	  $(BUILD)/merged.dat > $(BUILD)/annotate.log
 	@$(PYTHON) $(HERE)/check.py --summary $(BUILD)/summary.txt --annotated $(BUILD)/annotated \
 	  --points $(HERE)/cover_points.txt --plan $(ROOT)/doc/test_plan.rst
+
+# =============================================================================
+# Kinvara-BPS
+# =============================================================================
+
+# The unit and top-level runs share the cores only when there are more than two
+bps-coverage:
+	@rm -rf $(BPS_BUILD)
+	@mkdir -p $(BPS_BUILD)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j$$(( $(JOBS) > 2 ? 2 : 1 )) bps-runs || status=1; \
+	$(MAKE) --no-print-directory bps-report || status=1; \
+	echo "bps-coverage: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+bps-runs: bps-tb bps-unit
+
+bps-unit:
+	@$(MAKE) --no-print-directory -C $(ROOT)/dv/bps/unit test COVERAGE=1 \
+	  BUILD=$(BPS_BUILD)/unit JOBS=2 > $(BPS_BUILD)/unit.log 2>&1; status=$$?; \
+	echo "bps unit: $$(tail -n 1 $(BPS_BUILD)/unit.log)"; \
+	test $$status -eq 0 || echo "bps unit: failed, see $(BPS_BUILD)/unit.log"; \
+	exit $$status
+
+# A case whose log has no data file beside the model fails
+bps-tb:
+	@$(MAKE) --no-print-directory -C $(ROOT)/dv/bps test COVERAGE=1 CONFIG=$(BPS_CONFIG) \
+	  BUILD=$(BPS_BUILD)/tb JOBS=$(JOBS) BUILD_JOBS=2 > $(BPS_BUILD)/tb.log 2>&1; status=$$?; \
+	grep -E '^(cover|model tests|[0-9]+ passed|$(BPS_CONFIG):)' $(BPS_BUILD)/tb.log \
+	  | sed 's/^/bps tb: /'; \
+	test $$status -eq 0 || echo "bps tb: failed, see $(BPS_BUILD)/tb.log"; \
+	logs=$$(ls $(BPS_BUILD)/tb/logs/$(BPS_CONFIG)/*.log 2>/dev/null); \
+	test -n "$$logs" || { echo "bps tb: no case logs"; status=1; }; \
+	for log in $$logs; do \
+	  name=$$(basename $${log%-s*-g*-k*.log}); \
+	  test -s $(BPS_DATA)/$$name.dat || { echo "bps tb $$name: no coverage data"; status=1; }; \
+	done; \
+	exit $$status
+
+# Only the block's own files are measured. The shared RAM and clock-gate
+# wrappers are measured by the decoder report.
+bps-report:
+	@{ find $(BPS_BUILD)/unit -name cov.dat; find $(BPS_DATA) -name '*.dat'; } 2>/dev/null \
+	  | grep -v '__verFiles.dat' | sort > $(BPS_BUILD)/dat.list
+	@test -s $(BPS_BUILD)/dat.list || { echo "bps-coverage: no data files"; exit 1; }
+	@echo "bps-coverage: merging $$(wc -l < $(BPS_BUILD)/dat.list) data files"
+	@verilator_coverage --write $(BPS_BUILD)/merged.dat $$(cat $(BPS_BUILD)/dat.list)
+	@verilator_coverage --filter-type line --write $(BPS_BUILD)/line.dat $(BPS_BUILD)/merged.dat
+	@verilator_coverage --filter-type branch --write $(BPS_BUILD)/branch.dat $(BPS_BUILD)/merged.dat
+	@verilator_coverage --write-info $(BPS_BUILD)/merged.info $(BPS_BUILD)/line.dat \
+	  $(BPS_BUILD)/branch.dat
+	@$(LCOV) --extract $(BPS_BUILD)/merged.info '$(ROOT)/rtl/kvr_bps_*' -o $(BPS_BUILD)/rtl.info \
+	  > $(BPS_BUILD)/lcov.log 2>&1 || { cat $(BPS_BUILD)/lcov.log; exit 1; }
+	@$(LCOV) --filter region --config-file $(HERE)/bps_exclusions.lcovrc -a $(BPS_BUILD)/rtl.info \
+	  -o $(BPS_BUILD)/final.info > $(BPS_BUILD)/lcov.log 2>&1 || { cat $(BPS_BUILD)/lcov.log; exit 1; }
+	@sed -n '/^Filter suppressions/,/^Message summary/p' $(BPS_BUILD)/lcov.log | sed '$$d' \
+	  | sed 's/^/exclusions: /'
+	@$(LCOV) --list $(BPS_BUILD)/final.info > $(BPS_BUILD)/files.txt 2>&1 \
+	  || { cat $(BPS_BUILD)/files.txt; exit 1; }
+	@grep -E 'kvr_bps_|Total' $(BPS_BUILD)/files.txt | sed 's/^/files: /'
+	@$(LCOV) --summary $(BPS_BUILD)/final.info > $(BPS_BUILD)/summary.txt 2>&1 \
+	  || { cat $(BPS_BUILD)/summary.txt; exit 1; }
+	@rm -rf $(BPS_BUILD)/annotated
+	@verilator_coverage --annotate $(BPS_BUILD)/annotated --annotate-points --annotate-all \
+	  $(BPS_BUILD)/merged.dat > $(BPS_BUILD)/annotate.log
+	@$(PYTHON) $(HERE)/check.py --summary $(BPS_BUILD)/summary.txt \
+	  --annotated $(BPS_BUILD)/annotated --points $(HERE)/cover_points.txt \
+	  --plan $(ROOT)/doc/bps_test_plan.rst
 
 clean:
 	rm -rf $(BUILD)

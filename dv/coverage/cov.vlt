@@ -8,5 +8,9 @@
 // Unit testbench sources are also named relative to their own folder.
 coverage_off -file "*/dv/unit/*"
 coverage_off -file "*/dv/tb/*"
+coverage_off -file "*/dv/bps/*"
 coverage_off -file "*/dv/macros/*"
 coverage_off -file "tb_*"
+
+// The Kinvara-BPS unit cover modules share one file with the port points
+lint_off -rule DECLFILENAME -file "*/dv/coverage/kvr_bps_cover.sv"

@@ -5,7 +5,7 @@
 """Draws RTL lines with shuf and picks one fault per line.
 
 Run once per block; later draws only append rows (--add, with --control and
---datapath counts). New ids continue from the largest id in the table. The
+--datapath counts, and --changed to draw on the lines that a change touched). New ids continue from the largest id in the table. The
 table of each block sits beside this script (mutants.tsv for the decoder,
 bps_mutants.tsv for Kinvara-BPS): id, unit, file, line, old text, new text,
 test.
@@ -87,6 +87,20 @@ def candidates(prefixes):
     return rows
 
 
+def changed_lines(revision):
+    """Lines of rtl/ that differ from a revision, as (file name, line) pairs."""
+    out = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=ROOT,
+                         capture_output=True, text=True, check=True).stdout
+    lines, name = set(), None
+    for text in out.splitlines():
+        if text.startswith("+++ "):
+            name = pathlib.Path(text[4:]).name
+        elif hunk := re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text):
+            first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            lines.update((name, number) for number in range(first, first + count))
+    return lines
+
+
 def mutate(text, start):
     code = text.split("//")[0]
     nba = re.match(r"^(\s*\w[\w\[\]\.: +\-]*\s*<=)(.*)$", code)
@@ -118,6 +132,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--add", action="store_true", help="append to an existing table")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="ldpc")
+    parser.add_argument("--changed", metavar="REVISION",
+                        help="draw only on lines changed since REVISION")
     args = parser.parse_args()
 
     table, control, datapath, block_test = BLOCKS[args.block]
@@ -134,6 +150,9 @@ def main():
 
     for prefixes, count in ((control, args.control), (datapath, args.datapath)):
         pool = [entry for entry in candidates(prefixes) if entry[:2] not in taken]
+        if args.changed:
+            changed = changed_lines(args.changed)
+            pool = [entry for entry in pool if entry[:2] in changed]
         keys = [f"{name}:{number}" for name, number, _ in pool]
         picked = shuf(keys, count, args.seed + next_id)
         lookup = {f"{name}:{number}": (name, number, text) for name, number, text in pool}

@@ -137,6 +137,29 @@ class Case:
         text = '|'.join(f'{value & 0xFFFFFFFF:08x}' for value in choices)
         self.line(f'rd {addr:02x} {text} {mask:08x} {resp:x}')
 
+    # -------------------------------------------------------------------------
+    # Timed accesses and values that depend on the order
+    # -------------------------------------------------------------------------
+
+    @staticmethod
+    def by_order(before, same, after):
+        """Expected values for access first, same cycle and event first."""
+        groups = []
+        for values in (before, same, after):
+            values = values if isinstance(values, (list, tuple)) else [values]
+            groups.append('|'.join(f'{value & 0xFFFFFFFF:08x}' for value in values))
+        return '/'.join(groups)
+
+    def timed_write(self, kind, count, offset, addr, data):
+        self.line(f'timed {kind} {count} {offset} wr {addr:02x} {data & 0xFFFFFFFF:08x} {OKAY:x}')
+
+    def timed_read(self, kind, count, offset, addr, before, same, after):
+        self.line(f'timed {kind} {count} {offset} rd {addr:02x} '
+                  f'{self.by_order(before, same, after)} ffffffff {OKAY:x}')
+
+    def read_by_order(self, addr, before, same, after, mask=0xFFFFFFFF):
+        self.line(f'rd {addr:02x} {self.by_order(before, same, after)} {mask:08x} {OKAY:x}')
+
     def register_value(self, addr):
         word = addr & 0xFC
         values = {

@@ -4,6 +4,7 @@
 # -----------------------------------------------------------------------------
 
 import argparse
+import copy
 import os
 import sys
 
@@ -14,13 +15,14 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(os.path.dirname(HERE), 'model'))
 
 import kvr_bps_model as km  # noqa: E402
-from kvr_bps_case import (CAP, COUNTER_REGS, CTRL, DROPPED_EVENTS, EVENT,  # noqa: E402
-                          EVENT_FILL, FRAMING_BIT, HALF_WINDOW, ID, IRQ_ENABLE,
-                          JUMP_THRESHOLD, MAPPED, OKAY, OVERFLOW_BIT, PILOT_PERIOD,
-                          PILOT_SEED, SLIP_BIT, SLVERR, STATUS, Case, beats_of)
+from kvr_bps_case import (BURSTS, CAP, COUNTER_REGS, CTRL, DROPPED_EVENTS,  # noqa: E402
+                          EVENT, EVENT_FILL, FRAMING_BIT, FRAMING_ERRORS, HALF_WINDOW, ID,
+                          IRQ_ENABLE, JUMP_THRESHOLD, MAPPED, OKAY, OVERFLOW_BIT,
+                          PILOT_PERIOD, PILOT_SEED, SLIP_BIT, SLVERR, STATUS, SYMBOLS, Case,
+                          beats_of)
 from kvr_bps_channel import make_bursts  # noqa: E402
 from kvr_bps_float import float_bps  # noqa: E402
-from kvr_bps_model import BpsConfig  # noqa: E402
+from kvr_bps_model import BpsConfig, BpsRegs  # noqa: E402
 
 CASES = {}
 
@@ -144,6 +146,39 @@ class BoundarySearch:
         pick = best[rng.integers(best.size)]
         return int(self.x[pick]), int(self.y[pick])
 
+    def pull(self, phase, x, y):
+        """Drop of the distance of each point within two test phases of the phase index."""
+        test_phase = (phase + self.cfg.phases // 2) % self.cfg.phases
+        nearby = slice(max(test_phase - 2, 0), test_phase + 3)
+        dists = np.atleast_2d(km.distances(self.cfg, x, y))
+        return dists[:, test_phase] - dists[:, nearby].min(axis=1)
+
+
+def target_kind(cfg, value):
+    """Exactly on a boundary, and whether a slicer of the rounded point decides otherwise."""
+    edge = 1 << (cfg.grid_shift + 8)
+    rounded = km.level_index(cfg, (value + 128) >> 8)
+    return value % edge == 0, int(rounded) != int(km.level_index(cfg, value, fraction=8))
+
+
+def other_boundary(cfg, target, search, phase, which, rng):
+    """A target of the same kind near another boundary, the one of six whose point pulls least.
+
+    A window of 7 at B 64 cannot hold the phase index against many boundary
+    points, so a point that moved it is replaced by one that the window holds.
+    """
+    edge = 1 << (cfg.grid_shift + 8)
+    boundary = (target + edge // 2) // edge
+    kind = target_kind(cfg, target)
+    values = []
+    while len(values) < 6:
+        other = (boundary + 4 + int(rng.integers(6))) % 7 - 3
+        value = other * edge + (0 if kind[0] else int(rng.integers(-256, 257)))
+        if target_kind(cfg, value) == kind:
+            values.append(value)
+    points = np.array([search.point(phase, value, which, rng) for value in values])
+    return values[int(np.argmin(search.pull(phase, points[:, 0], points[:, 1])))]
+
 
 def turned_forward(x, y, quarters):
     for _ in range(quarters % 4):
@@ -182,22 +217,24 @@ def decision_boundaries(args, rng):
             containers[rows, 2 * pol] = corners.real[rows]
             containers[rows, 2 * pol + 1] = corners.imag[rows]
 
-        # Boundary points, picked again wherever they moved the phase index they were picked for
+        # Boundary points
         targets = [boundary_targets(cfg, rng, count) for _ in range(2)]
-        planned = [[step] * count for _ in range(2)]
-        for _ in range(6):
+        found = [[step] * count for _ in range(2)]
+        for _ in range(8):
             for pol in range(2):
                 for number, position in enumerate(positions):
-                    x, y = search.point(planned[pol][number], targets[pol][number],
-                                        number % 2, rng)
+                    if found[pol][number] != step:
+                        targets[pol][number] = other_boundary(cfg, targets[pol][number], search,
+                                                              step, number % 2, rng)
+                    x, y = search.point(step, targets[pol][number], number % 2, rng)
                     containers[position, 2 * pol:2 * pol + 2] = turned_forward(x, y, quarters[pol])
             trial = c.model.burst(containers, c.regs)[0]
             found = [[(km.tuser_fields(trial[p].tuser)[f'phase_{"xy"[pol]}']
                        - cfg.phases * quarters[pol]) % cfg.turn for p in positions]
                      for pol in range(2)]
-            if found == planned:
+            if all(phase == step for row in found for phase in row):
                 break
-            planned = found
+        planned = found
         result = c.send(beats_of(containers))
         beats = result.beats[-length:]
         fields = [km.tuser_fields(b.tuser) for b in beats]
@@ -336,6 +373,83 @@ def one_symbol_bursts(args, rng):
     for index in range(12):
         c.send(beats_of(ch.containers[index]))
     c.check_counters()
+    return c
+
+
+@case
+def window_bursts(args, rng):
+    c = Case(args.cfg, 'bursts of exactly 2N + 1 symbols, then one of 4,096 symbols at N_max')
+    nmax = args.cfg.max_half_window
+    for n in sorted({1, 2, nmax}):
+        set_regs(c, half_window=n, period=7)
+        ch = channel(args, rng, 2 * n + 1, 3, period=7, snr_db=SNR_LOW)
+        beats = []
+        for index in range(3):
+            beats += beats_of(ch.containers[index])
+        result = c.send(beats)
+        require(len(result.beats) >= 3 * (2 * n + 1), 'bursts of 2N + 1 lost symbols')
+        c.check_counters()
+    set_regs(c, half_window=nmax, period=32)
+    ch = channel(args, rng, 4096, period=32, snr_db=25.0, linewidth_time=2e-5)
+    result = c.send(beats_of(ch.containers[0]))
+    require(result.beats[-1].tlast, 'burst of 4,096 did not end with tlast')
+    c.check_counters()
+    c.check_status()
+    return c
+
+
+@case
+def output_full(args, rng):
+    c = Case(args.cfg, 'output held while one-symbol bursts take every output entry')
+    set_regs(c, half_window=1, period=1)
+    ch = channel(args, rng, 1, 64, period=1, snr_db=SNR_LOW)
+    c.line('sinkhold 4000')
+    beats = []
+    for index in range(64):
+        beats += beats_of(ch.containers[index])
+    result = c.send(beats)
+    require(len(result.beats) == 64, 'one-symbol bursts lost symbols')
+    c.check_counters()
+    return c
+
+
+def restart_segments(rng, n):
+    """Burst lengths, each closed by tlast or by the next start mark."""
+    segments = [(1, False), (1, False), (2, False), (1, False), (2, True), (1, True), (3, False),
+                (1, True), (1, False), (1, False), (1, False), (1, False), (4, True), (2, False)]
+    segments += [(int(rng.integers(3, 3 * n + 8)), bool(rng.random() < 0.3)) for _ in range(8)]
+    segments += [(n, False), (n + 1, False), (2 * n + 1, False), (2 * n + 2, True), (1, True),
+                 (1, True), (4, False), (1, True), (3, True)]
+    return segments
+
+
+@case
+def restart_marks(args, rng):
+    c = Case(args.cfg, 'start marks inside open bursts under input gaps and output stalls')
+    nmax = args.cfg.max_half_window
+    rounds = (((0, 0), 1, 0), ((30, 0), 2, 5), ((0, 60), 4, 0), ((40, 40), min(9, nmax), 3),
+              ((70, 20), nmax, 0))
+    c.write(IRQ_ENABLE, FRAMING_BIT)
+    for (gap, stall), n, period in rounds:
+        c.line(f'traffic {gap} {stall}')
+        set_regs(c, half_window=n, period=period)
+        segments = restart_segments(rng, n)
+        ch = channel(args, rng, sum(length for length, _ in segments), snr_db=SNR_LOW,
+                     linewidth_time=1e-4)
+        rows = ch.containers[0]
+        beats = []
+        for length, last in segments:
+            beats += beats_of(rows[:length], last=last)
+            rows = rows[length:]
+        result = c.send(beats)
+        restarts = sum(1 for length, last in segments[:-1] if not last)
+        require(result.counters['FRAMING_ERRORS'] >= restarts, 'restarts missing')
+        c.check_counters()
+        c.check_status()
+        c.check_events()
+        c.write(STATUS, SLIP_BIT | OVERFLOW_BIT | FRAMING_BIT)
+        c.check_status()
+    c.line('traffic')
     return c
 
 
@@ -556,6 +670,247 @@ def access_rules(args, rng):
     c.check_counters()
     c.write(STATUS, FRAMING_BIT)
     c.check_status()
+    return c
+
+
+# =============================================================================
+# Same-cycle register orders
+# =============================================================================
+
+ORDER_OFFSETS = range(-3, 4)
+
+
+def order_sweep(c, prepare, play, kind, count, access, after):
+    """A learn pass, then the access at every offset from the event.
+
+    Each pass starts from reset with the same stream after the anchor, so the
+    event falls in the same cycle and the access walks across it.
+    """
+    for offset in (None,) + tuple(ORDER_OFFSETS):
+        c.reset()
+        prepare()
+        c.line('traffic 0 0')
+        c.line('wait 20')
+        c.line('anchor')
+        if offset is not None:
+            access(offset)
+        c.line('wait 12')
+        play()
+        if offset is None:
+            c.line(f'learn {kind} {count}')
+            c.drain()
+        else:
+            c.line('timedwait')
+            after()
+    c.line('traffic')
+
+
+def x_slips(args, rng, c, period, count):
+    """One burst with a quarter-turn step of X before each of count pilots."""
+    length = period * (count + 1) + 1
+    steps = [(period * k + 3, 0, np.pi / 2 * (1 if k % 2 else -1)) for k in range(count)]
+    ch = channel(args, rng, length, period=period, steps=steps, start_phase=0.2,
+                 snr_db=SNR_CLEAN)
+    beats = beats_of(ch.containers[0])
+    events = c.model.run(beats, [c.regs]).events
+    require(len(events) == count and all(e.pol == 0 for e in events), 'X slips')
+    return beats, [e.word() for e in events]
+
+
+@case
+def event_orders(args, rng):
+    c = Case(args.cfg, 'EVENT reads, a full FIFO and STATUS clears in the cycle of a slip')
+    depth = args.cfg.event_depth
+
+    def prepare():
+        set_regs(c, half_window=2, period=8)
+        c.write(IRQ_ENABLE, SLIP_BIT | OVERFLOW_BIT)
+
+    # EVENT read of an empty FIFO: either order, but the event is kept once
+    prepare()
+    beats, words = x_slips(args, rng, c, 8, 1)
+
+    def read_empty(offset):
+        c.timed_read('slip', 1, offset, EVENT, 0, [0, words[0]], words[0])
+
+    def after_empty():
+        c.drain()
+        c.read_by_order(EVENT_FILL, 1, 1, 0)
+        c.read_by_order(EVENT, words[0], words[0], 0)
+        c.read(EVENT, 0)
+        c.read(STATUS, SLIP_BIT)
+        c.line('irq 1')
+        c.check_counters()
+
+    order_sweep(c, prepare, lambda: c.send(beats), 'slip', 1, read_empty, after_empty)
+
+    # EVENT read of a FIFO that holds one event
+    two, pair = x_slips(args, rng, c, 8, 2)
+
+    def read_held(offset):
+        c.timed_read('slip', 2, offset, EVENT, pair[0], pair[0], pair[0])
+
+    def after_held():
+        c.drain()
+        c.read(EVENT_FILL, 1)
+        c.read(EVENT, pair[1])
+        c.read(EVENT, 0)
+        c.check_counters()
+
+    order_sweep(c, prepare, lambda: c.send(two), 'slip', 2, read_held, after_held)
+
+    # EVENT read of a full FIFO: a new event in the same cycle is dropped
+    many, full = x_slips(args, rng, c, 8, depth + 1)
+
+    def read_full(offset):
+        c.timed_read('slip', depth + 1, offset, EVENT, full[0], full[0], full[0])
+
+    def after_full():
+        c.drain()
+        c.read_by_order(EVENT_FILL, depth, depth - 1, depth - 1)
+        c.read_by_order(DROPPED_EVENTS, 0, 1, 1)
+        c.read_by_order(STATUS, SLIP_BIT, SLIP_BIT | OVERFLOW_BIT, SLIP_BIT | OVERFLOW_BIT)
+        c.line('irq 1')
+        for word in full[1:depth]:
+            c.read(EVENT, word)
+        c.read_by_order(EVENT, full[depth], 0, 0)
+        c.read(EVENT, 0)
+
+    order_sweep(c, prepare, lambda: c.send(many), 'slip', depth + 1, read_full, after_full)
+
+    # Write of 1 to STATUS.SLIP in the cycle of a slip: the set wins
+    def prepare_slip():
+        set_regs(c, half_window=2, period=8)
+        c.write(IRQ_ENABLE, SLIP_BIT)
+
+    def clear_slip(offset):
+        c.timed_write('slip', 1, offset, STATUS, SLIP_BIT)
+
+    def after_clear():
+        c.drain()
+        c.read_by_order(STATUS, SLIP_BIT, SLIP_BIT, 0)
+        c.line('irq 1/1/0')
+        c.read(EVENT, words[0])
+
+    order_sweep(c, prepare_slip, lambda: c.send(beats), 'slip', 1, clear_slip, after_clear)
+    return c
+
+
+@case
+def count_orders(args, rng):
+    c = Case(args.cfg, 'STATUS.FRAMING clear and CNT_CLEAR in the cycle of the event')
+    ch = channel(args, rng, 3, 2, period=0, snr_db=SNR_LOW)
+    unmarked = beats_of(ch.containers[0], start=False)
+    single = beats_of(ch.containers[1][:1])
+    again = beats_of(ch.containers[1][1:2])
+
+    def prepare():
+        set_regs(c, half_window=2, period=0)
+        c.write(IRQ_ENABLE, FRAMING_BIT)
+
+    # Write of 1 to STATUS.FRAMING in the cycle of a framing error
+    def clear_framing(offset):
+        c.timed_write('framing', 1, offset, STATUS, FRAMING_BIT)
+
+    def after_framing():
+        c.drain()
+        c.read_by_order(STATUS, FRAMING_BIT, FRAMING_BIT, 0)
+        c.line('irq 1/1/0')
+        c.read(FRAMING_ERRORS, 1)
+
+    order_sweep(c, prepare, lambda: c.send(unmarked), 'framing', 1, clear_framing,
+                after_framing)
+
+    # CNT_CLEAR in the cycle of the SYMBOLS increment: the clear wins
+    def clear_counters_timed(offset):
+        c.timed_write('symbol', 1, offset, CTRL, 1)
+
+    def after_clear():
+        c.drain()
+        c.read_by_order(SYMBOLS, 1, 0, 0)
+        c.read(BURSTS, [0, 1])
+        c.read(FRAMING_ERRORS, 0)
+        c.send(again)
+        c.drain()
+        c.read_by_order(SYMBOLS, 2, 1, 1)
+
+    order_sweep(c, prepare, lambda: c.send(single), 'symbol', 1, clear_counters_timed,
+                after_clear)
+
+    # CNT_CLEAR in the cycle of the BURSTS increment
+    def clear_bursts_timed(offset):
+        c.timed_write('burst', 1, offset, CTRL, 1)
+
+    def after_bursts():
+        c.drain()
+        c.read_by_order(BURSTS, 1, 0, 0)
+        c.read(SYMBOLS, [0, 1])
+
+    order_sweep(c, prepare, lambda: c.send(single), 'burst', 1, clear_bursts_timed,
+                after_bursts)
+    return c
+
+
+@case
+def first_beat_writes(args, rng):
+    c = Case(args.cfg, 'HALF_WINDOW writes answered around the first beat of a burst')
+    old = BpsRegs.reset(args.cfg)
+    old.half_window, old.period = 2, 8
+    new = copy.copy(old)
+    new.half_window = min(6, args.cfg.max_half_window)
+
+    # Data on which the two windows give different beats
+    for _ in range(20):
+        ch = channel(args, rng, 14, 2, period=8, snr_db=SNR_LOW - 4, linewidth_time=1e-3)
+        first = c.model.burst(ch.containers[0], old)[0]
+        second = c.model.burst(ch.containers[0], new)[0]
+        if [b.tuser for b in first] != [b.tuser for b in second]:
+            break
+    require([b.tuser for b in first] != [b.tuser for b in second], 'N does not show')
+    following = c.model.burst(ch.containers[1], new)[0]
+
+    def prepare():
+        set_regs(c, half_window=old.half_window, period=old.period)
+        c.line('sinkhold 150')
+
+    def play_learn():
+        c.send(beats_of(ch.containers[0]))
+
+    def play():
+        for beat in beats_of(ch.containers[0]):
+            c.line(f'in {int(beat.start):x} {int(beat.last):x} {beat.tdata():016x}')
+
+    # A response in the cycle of the first beat or earlier applies to the burst
+    def after():
+        for classes, beats in (('01', second), ('2', first)):
+            for beat in beats:
+                c.line(f'outif {classes} {int(beat.tlast):x} {beat.tuser:010x} {beat.tdata:016x}')
+        c.line('drain')
+        for beat in beats_of(ch.containers[1]):
+            c.line(f'in {int(beat.start):x} {int(beat.last):x} {beat.tdata():016x}')
+        for beat in following:
+            c.line(f'out {int(beat.tlast):x} {beat.tuser:010x} {beat.tdata:016x}')
+        c.line('drain')
+        c.read(HALF_WINDOW, new.half_window)
+
+    for offset in (None,) + tuple(ORDER_OFFSETS):
+        c.reset()
+        prepare()
+        c.line('traffic 0 0')
+        c.line('wait 20')
+        c.line('anchor')
+        if offset is None:
+            c.line('wait 12')
+            play_learn()
+            c.line('learn in 1')
+            c.drain()
+            continue
+        c.timed_write('in', 1, offset, HALF_WINDOW, new.half_window)
+        c.line('wait 12')
+        play()
+        c.line('timedwait')
+        after()
+    c.line('traffic')
     return c
 
 

@@ -113,17 +113,37 @@ module kvr_bps_tb;
       .irq_o         (irq)
   );
 
+  // The netlist build has no u_csr, so its strobes are tied off there. Only the
+  // RTL build defines the configuration macros.
+  kvr_bps_in_stat_t csr_in_stat;
+  kvr_bps_check_t   csr_check;
+  logic             probe_valid;
+  logic             probe_user;
+  logic             probe_last;
+
+`ifdef KVR_BPS_PHASES
+  assign csr_in_stat = u_dut.u_csr.in_stat_i;
+  assign csr_check   = u_dut.u_csr.check_i;
+`else
+  assign csr_in_stat = '0;
+  assign csr_check   = '0;
+`endif
+
   kvr_bps_tb_checks #(
-      .SlotCycles(slot_cycles(TbCfg))
+      .SlotCycles(slot_cycles(TbCfg)),
+      .EventDepth(TbCfg.EventDepth)
   ) u_checks (
       .clk_i         (clk),
       .rst_ni        (rst_ni),
+      .s_axil_awaddr (s_axil_awaddr[7:2]),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
       .s_axil_wvalid (s_axil_wvalid),
       .s_axil_wready (s_axil_wready),
       .s_axil_bvalid (s_axil_bvalid),
       .s_axil_bresp  (s_axil_bresp),
+      .s_axil_araddr (s_axil_araddr[7:2]),
       .s_axil_arvalid(s_axil_arvalid),
       .s_axil_arready(s_axil_arready),
       .s_axil_rvalid (s_axil_rvalid),
@@ -140,7 +160,12 @@ module kvr_bps_tb;
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
       .m_axis_tlast  (m_axis_tlast),
-      .irq_o         (irq)
+      .irq_o         (irq),
+      .csr_in_stat_i (csr_in_stat),
+      .csr_check_i   (csr_check),
+      .probe_valid_o (probe_valid),
+      .probe_user_o  (probe_user),
+      .probe_last_o  (probe_last)
   );
 
   // ===========================================================================
@@ -150,11 +175,15 @@ module kvr_bps_tb;
   // The start mark rides above tdata in the source word, and the sink word
   // holds tdata, tuser and tlast so that a whole beat is compared at once.
   logic [  InWidth-1:0] source_word;
+  logic                 source_valid;
+  logic                 source_last;
   logic [ OutWidth-1:0] sink_word;
   logic [KeepWidth-1:0] sink_keep;
 
-  assign s_axis_tdata = source_word[StreamWidth-1:0];
-  assign s_axis_tuser = source_word[InWidth-1-:InUserWidth];
+  assign s_axis_tdata  = source_word[StreamWidth-1:0];
+  assign s_axis_tuser  = source_word[InWidth-1-:InUserWidth] ^ InUserWidth'(probe_user);
+  assign s_axis_tvalid = source_valid ^ probe_valid;
+  assign s_axis_tlast  = source_last ^ probe_last;
   assign sink_word    = {m_axis_tlast, m_axis_tuser, m_axis_tdata};
   assign sink_keep    = '1;
 
@@ -191,9 +220,9 @@ module kvr_bps_tb;
       .clk_i   (clk),
       .rst_ni  (rst_ni),
       .tdata_o (source_word),
-      .tvalid_o(s_axis_tvalid),
+      .tvalid_o(source_valid),
       .tready_i(s_axis_tready),
-      .tlast_o (s_axis_tlast)
+      .tlast_o (source_last)
   );
 
   kvr_axis_sink #(
@@ -303,6 +332,147 @@ module kvr_bps_tb;
   endtask
 
   // ===========================================================================
+  // Timed accesses
+  // ===========================================================================
+
+  // A timed access is aimed at a cycle offset from an event that a learn pass
+  // located after the same anchor. Its order against the event is then taken
+  // from the cycles that u_checks recorded, and the order picks the expected
+  // group: 0 access first, 1 same cycle, 2 event first.
+  //
+  // An access acts at the edge that raises its response, and a CSR strobe at
+  // the edge after it, so the two meet when the response rises in the cycle
+  // after the strobe. A first beat uses the registers of its own cycle, so a
+  // write meets it when the response rises in that cycle.
+  localparam int unsigned LearnLimit = 20000;
+  localparam int unsigned SweepLimit = 16;
+
+  longint unsigned anchor_cycle = 0;
+  longint          learned = 0;
+  bit              learned_set = 1'b0;
+  longint          lead_response = 2;
+  int unsigned     outcome = 0;
+
+  bit              timed_pending = 1'b0;
+  bit              timed_done = 1'b0;
+  bit              timed_read;
+  int              timed_kind;
+  int unsigned     timed_count;
+  longint          timed_offset;
+  longint          timed_target;
+  longint unsigned timed_issue;
+  logic     [ 7:0] timed_addr;
+  logic     [31:0] timed_data;
+  logic     [ 1:0] timed_resp;
+  logic     [31:0] timed_mask;
+  logic     [ 1:0] timed_expect;
+  string           timed_expected;
+
+  // One value list, or three joined by / that are picked by the order
+  function automatic bit pick_group(string text, int unsigned index, output values_t choices);
+    int start = 0;
+    int group = 0;
+    bit found = 1'b0;
+    choices = {};
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == "/") begin
+        values_t part;
+        bit      tied;
+        if (!parse_choices(text.substr(start, i - 1), part, tied) || tied) return 1'b0;
+        if (group == int'(index) || (i == text.len() && group == 0)) begin
+          choices = part;
+          found   = 1'b1;
+        end
+        group++;
+        start = i + 1;
+      end
+    end
+    return found && (group == 1 || group == 3);
+  endfunction
+
+  function automatic bit parse_signed(string text, output longint value);
+    longint unsigned magnitude;
+    bit              negative = text.len() > 1 && text[0] == "-";
+    value = 0;
+    if (!parse_decimal(negative ? text.substr(1, text.len() - 1) : text, magnitude)) return 1'b0;
+    value = negative ? -longint'(magnitude) : longint'(magnitude);
+    return 1'b1;
+  endfunction
+
+  task automatic issue_timed();
+    logic [31:0] data;
+    while (longint'(u_checks.now) < timed_target) @(posedge clk);
+    timed_issue          = u_checks.now;
+    u_axil.quick_next    = 1'b1;
+    if (timed_read) u_axil.read(timed_addr, data, timed_resp);
+    else u_axil.write(timed_addr, timed_data, 4'hF, timed_resp);
+    timed_data = timed_read ? data : timed_data;
+    @(posedge clk);
+    timed_done = 1'b1;
+  endtask
+
+  // Waits for the access and its event, then checks the response
+  task automatic finish_timed(string where);
+    longint unsigned event_at;
+    longint unsigned handshake_at;
+    longint unsigned response_at;
+    longint          order;
+    int unsigned     waited = 0;
+    values_t         choices;
+    string           names[3] = '{"access first", "same cycle", "event first"};
+
+    while (!timed_done) @(posedge clk);
+    while (!u_checks.event_cycle(timed_kind, timed_count, event_at) && waited < LearnLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    timed_pending = 1'b0;
+    if (waited >= LearnLimit) begin
+      kvr_tb_pkg::check_fail($sformatf("%s: event %s %0d never came", where,
+                                       u_checks.KindNames[timed_kind], timed_count));
+      return;
+    end
+
+    handshake_at = timed_read ? u_checks.ar_cycle
+                 : (u_checks.aw_cycle > u_checks.w_cycle ? u_checks.aw_cycle : u_checks.w_cycle);
+    response_at = timed_read ? u_checks.r_rise_cycle : u_checks.b_rise_cycle;
+    lead_response = longint'(response_at) - longint'(timed_issue);
+
+    order = longint'(response_at) - longint'(event_at) - (timed_kind == 0 ? 0 : 1);
+    outcome = order < 0 ? 0 : (order == 0 ? 1 : 2);
+    $display("timed %s %0d offset %0d: handshake %0d, response %0d, event %0d, %s",
+             u_checks.KindNames[timed_kind], timed_count, timed_offset, handshake_at, response_at,
+             event_at, names[outcome]);
+
+    kvr_tb_pkg::check(timed_resp == timed_expect, $sformatf(
+                      "%s: %s %02h, expected resp %0d, got %0d (%s)",
+                      where,
+                      timed_read ? "read" : "write",
+                      timed_addr,
+                      timed_expect,
+                      timed_resp,
+                      names[outcome]
+                      ));
+    if (timed_read) begin
+      void'(pick_group(timed_expected, outcome, choices));
+      kvr_tb_pkg::check(any_match(64'(timed_data), 64'(timed_mask), choices), $sformatf(
+                        "%s: read %02h, expected data %s mask %08h, got %08h (%s)",
+                        where,
+                        timed_addr,
+                        show(choices, 8),
+                        timed_mask,
+                        timed_data,
+                        names[outcome]
+                        ));
+
+      // With two choices the read went first or the event did, and later reads follow
+      if (choices.size() == 2) begin
+        outcome = ((timed_data & timed_mask) == (choices[0][31:0] & timed_mask)) ? 0 : 2;
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Script commands
   // ===========================================================================
 
@@ -317,10 +487,12 @@ module kvr_bps_tb;
     logic     [31:0] read_data;
     logic     [ 1:0] read_resp;
     values_t         choices;
-    bit              tied;
 
     // Every command but the waits counts as stalled while it takes no step
     command_busy = !(command inside {"wait", "outwait", "inwait", "drain"});
+    if (timed_pending && command inside {"wr", "rd", "wrrd", "poll", "timed"}) begin
+      kvr_tb_pkg::check_fail($sformatf("%s: bus access while a timed access is open", where));
+    end
 
     case (command)
       "wr": begin
@@ -342,7 +514,7 @@ module kvr_bps_tb;
       end
 
       "rd": begin
-        ok = tokens.size() == 5 && parse_choices(tokens[2], choices, tied) && !tied;
+        ok = tokens.size() == 5 && pick_group(tokens[2], outcome, choices);
         for (int i = 1; i < 5 && ok; i++) if (i != 2) ok = parse_hex(tokens[i], field[i-1]);
         if (ok) begin
           u_axil.read(field[0][AxiAddrWidth-1:0], data, resp);
@@ -463,10 +635,10 @@ module kvr_bps_tb;
       end
 
       "irq": begin
-        ok = tokens.size() == 2 && parse_hex(tokens[1], field[0]);
+        ok = tokens.size() == 2 && pick_group(tokens[1], outcome, choices) && choices.size() == 1;
         if (ok) begin
-          kvr_tb_pkg::check(irq == field[0][0], $sformatf(
-                            "%s: expected irq_o %0d, got %0d", where, field[0][0], irq));
+          kvr_tb_pkg::check(irq == choices[0][0], $sformatf(
+                            "%s: expected irq_o %0d, got %0d", where, choices[0][0], irq));
         end
       end
 
@@ -500,6 +672,91 @@ module kvr_bps_tb;
       "sinkhold": begin
         ok = tokens.size() == 2 && parse_decimal(tokens[1], count);
         if (ok) u_sink.hold(int'(count));
+      end
+
+      "outif": begin
+        ok = tokens.size() == 5;
+        for (int i = 2; i < 5 && ok; i++) ok = parse_hex(tokens[i], field[i-2]);
+        if (ok && tokens[1].len() != 0) begin
+          bit wanted = 1'b0;
+          for (int i = 0; i < tokens[1].len(); i++) begin
+            ok = ok && tokens[1][i] inside {"0", "1", "2"};
+            wanted |= tokens[1][i] == 8'("0" + outcome);
+          end
+          if (ok && wanted) begin
+            u_sink.expect_beat(field[0][0], '1, {field[0][0], field[1][OutUserWidth-1:0],
+                                                 field[2]}, '1);
+          end
+        end
+      end
+
+      "anchor": begin
+        ok = tokens.size() == 1;
+        if (ok) begin
+          anchor_cycle = u_checks.now;
+          u_checks.arm();
+        end
+      end
+
+      "learn": begin
+        int kind;
+        ok = tokens.size() == 3 && parse_decimal(tokens[2], count);
+        kind = ok ? u_checks.kind_of(tokens[1]) : -1;
+        ok = ok && kind >= 0;
+        if (ok) begin
+          longint unsigned event_at;
+          int unsigned     waited = 0;
+          while (!u_checks.event_cycle(kind, int'(count), event_at) && waited < LearnLimit) begin
+            @(posedge clk);
+            waited++;
+          end
+          learned_set = waited < LearnLimit;
+          learned = longint'(event_at) - longint'(anchor_cycle);
+          kvr_tb_pkg::check(learned_set, $sformatf("%s: event %s %0d never came", where,
+                                                   tokens[1], count));
+          if (learned_set) $display("learn %s %0d at anchor + %0d", tokens[1], count, learned);
+        end
+      end
+
+      "timed": begin
+        ok = (tokens.size() == 8 && tokens[4] == "wr") || (tokens.size() == 9 && tokens[4] == "rd");
+        if (ok) begin
+          timed_kind = u_checks.kind_of(tokens[1]);
+          ok = timed_kind >= 0 && parse_decimal(tokens[2], count) && count != 0
+              && parse_signed(tokens[3], timed_offset) && parse_hex(tokens[5], field[0]);
+          timed_count = int'(count);
+          timed_read  = tokens[4] == "rd";
+          if (timed_read) begin
+            ok = ok && pick_group(tokens[6], 0, choices) && parse_hex(tokens[7], field[2])
+                && parse_hex(tokens[8], field[3]);
+            timed_expected = tokens[6];
+          end else begin
+            ok = ok && parse_hex(tokens[6], field[1]) && parse_hex(tokens[7], field[3]);
+            field[2] = '0;
+            timed_expected = "0";
+          end
+          ok = ok && (timed_offset < 0 ? -timed_offset : timed_offset) <= longint'(SweepLimit);
+        end
+        if (ok && !learned_set) begin
+          kvr_tb_pkg::check_fail($sformatf("%s: no learn pass before a timed access", where));
+        end else if (ok && !timed_pending) begin
+          timed_addr    = field[0][7:0];
+          timed_data    = field[1][31:0];
+          timed_mask    = field[2][31:0];
+          timed_expect  = field[3][1:0];
+          timed_target  = longint'(anchor_cycle) + learned + timed_offset
+                        + (timed_kind == 0 ? 0 : 1) - lead_response;
+          timed_pending = 1'b1;
+          timed_done    = 1'b0;
+          fork
+            issue_timed();
+          join_none
+        end
+      end
+
+      "timedwait": begin
+        ok = tokens.size() == 1 && timed_pending;
+        if (ok) finish_timed(where);
       end
 
       "mark": begin
@@ -559,6 +816,7 @@ module kvr_bps_tb;
         if (tokens.size() != 0) run_command(tokens, line_number);
       end
       $fclose(script);
+      if (timed_pending) kvr_tb_pkg::check_fail("a timed access was never waited for");
 
       // Implicit drain, then a quiet spell in which any further beat fails
       while (u_source.pending() != 0 || u_sink.pending() != 0) @(posedge clk);

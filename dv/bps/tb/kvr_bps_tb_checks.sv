@@ -3,16 +3,20 @@
 // -----------------------------------------------------------------------------
 
 module kvr_bps_tb_checks #(
-    parameter int unsigned SlotCycles = 4
+    parameter int unsigned SlotCycles = 4,
+    parameter int unsigned EventDepth = 8
 ) (
     input logic         clk_i,
     input logic         rst_ni,
+    input logic [  7:2] s_axil_awaddr,
     input logic         s_axil_awvalid,
     input logic         s_axil_awready,
+    input logic [ 31:0] s_axil_wdata,
     input logic         s_axil_wvalid,
     input logic         s_axil_wready,
     input logic         s_axil_bvalid,
     input logic [  1:0] s_axil_bresp,
+    input logic [  7:2] s_axil_araddr,
     input logic         s_axil_arvalid,
     input logic         s_axil_arready,
     input logic         s_axil_rvalid,
@@ -29,7 +33,18 @@ module kvr_bps_tb_checks #(
     input logic         m_axis_tvalid,
     input logic         m_axis_tready,
     input logic         m_axis_tlast,
-    input logic         irq_o
+    input logic         irq_o,
+
+    // Strobes of the kvr_bps_csr instance, for the same-cycle orders
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kvr_bps_pkg::kvr_bps_in_stat_t csr_in_stat_i,
+    input kvr_bps_pkg::kvr_bps_check_t   csr_check_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Masks that the testbench XORs onto s_axis_tvalid, tuser and tlast
+    output logic probe_valid_o,
+    output logic probe_user_o,
+    output logic probe_last_o
 );
 
   // ===========================================================================
@@ -157,6 +172,83 @@ module kvr_bps_tb_checks #(
   end
 
   // ===========================================================================
+  // Cycle count and event records
+  // ===========================================================================
+
+  // A cycle is numbered by the count of rising edges before it, so signals
+  // sampled at one edge all carry the number of the cycle that edge ends.
+  localparam int unsigned MaxRecords = 64;
+
+  typedef enum logic [2:0] {
+    KindIn,
+    KindSymbol,
+    KindBurst,
+    KindFraming,
+    KindSlip,
+    KindPilot,
+    KindCount
+  } kind_t;
+
+  localparam string KindNames[KindCount] = '{"in", "symbol", "burst", "framing", "slip", "pilot"};
+
+  longint unsigned now;
+  longint unsigned records[KindCount][MaxRecords];
+  int unsigned     record_count[KindCount];
+  longint unsigned aw_cycle;
+  longint unsigned w_cycle;
+  longint unsigned ar_cycle;
+  longint unsigned b_rise_cycle;
+  longint unsigned r_rise_cycle;
+  logic            b_valid_q;
+  logic            r_valid_q;
+
+  initial now = 0;
+
+  always @(posedge clk_i) now <= now + 1;
+
+  function automatic void arm();
+    for (int i = 0; i < KindCount; i++) record_count[i] = 0;
+  endfunction
+
+  function automatic int kind_of(string name);
+    for (int i = 0; i < KindCount; i++) if (KindNames[i] == name) return i;
+    return -1;
+  endfunction
+
+  // Cycle of the count-th event of a kind since the last arm, from 1
+  function automatic bit event_cycle(int kind, int unsigned count, output longint unsigned cycle);
+    cycle = 0;
+    if (kind < 0 || count == 0 || count > record_count[kind]) return 1'b0;
+    cycle = records[kind][count-1];
+    return 1'b1;
+  endfunction
+
+  function automatic void record(kind_t kind, bit condition);
+    if (condition && record_count[kind] < MaxRecords) begin
+      records[kind][record_count[kind]] = now;
+      record_count[kind]++;
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      record(KindIn, s_axis_tvalid && s_axis_tready);
+      record(KindSymbol, csr_in_stat_i.symbol);
+      record(KindBurst, csr_in_stat_i.burst);
+      record(KindFraming, csr_in_stat_i.framing);
+      record(KindSlip, csr_check_i.slip_x || csr_check_i.slip_y);
+      record(KindPilot, csr_check_i.pilot);
+      if (s_axil_awvalid && s_axil_awready) aw_cycle <= now;
+      if (s_axil_wvalid && s_axil_wready) w_cycle <= now;
+      if (s_axil_arvalid && s_axil_arready) ar_cycle <= now;
+      if (s_axil_bvalid && !b_valid_q) b_rise_cycle <= now;
+      if (s_axil_rvalid && !r_valid_q) r_rise_cycle <= now;
+    end
+    b_valid_q <= rst_ni && s_axil_bvalid;
+    r_valid_q <= rst_ni && s_axil_rvalid;
+  end
+
+  // ===========================================================================
   // Cover points
   // ===========================================================================
 
@@ -182,6 +274,15 @@ module kvr_bps_tb_checks #(
     CoverInFromRelease,
     CoverAwFromRelease,
     CoverArFromRelease,
+    CoverInRestart,
+    CoverInRestartTwice,
+    CoverReadyProbeOpen,
+    CoverSameEventRead,
+    CoverSameFullRead,
+    CoverSameStatusClear,
+    CoverSameCountClear,
+    CoverSameWriteStart,
+    CoverNextWriteStart,
     CoverCount
   } cover_t;
 
@@ -206,7 +307,16 @@ module kvr_bps_tb_checks #(
       "reset_out_valid",
       "in_from_release",
       "aw_from_release",
-      "ar_from_release"
+      "ar_from_release",
+      "in_restart",
+      "in_restart_twice",
+      "ready_probe_open",
+      "same_event_read",
+      "same_full_read",
+      "same_status_clear",
+      "same_count_clear",
+      "same_write_start",
+      "next_write_start"
   };
 
   longint unsigned cover_hits[CoverCount];
@@ -251,7 +361,168 @@ module kvr_bps_tb_checks #(
 
   always @(negedge rst_ni) hit(CoverResetOutValid, out_valid_q);
 
+  // ===========================================================================
+  // Same-cycle orders
+  // ===========================================================================
+
+  // Burst state and event FIFO fill as the ports and the CSR strobes show
+  // them, only to name the cycles in which two requests meet. An access acts
+  // at the edge that raises its response and a strobe at the edge after it.
+  localparam logic [7:0] AddrStatus = 8'h18;
+  localparam logic [7:0] AddrEvent  = 8'h20;
+  localparam logic [7:0] AddrCtrl   = 8'h28;
+
+  // Bit 0 is STATUS.SLIP and CTRL.CNT_CLEAR alike
+  localparam int unsigned StatusFramingBit = 2;
+
+  bit              in_open;
+  bit              in_start_q;
+  int unsigned     event_fill;
+  longint unsigned first_beat_cycle;
+  bit              first_beat_seen;
+  logic      [7:2] write_addr_q;
+  logic            write_framing_q;
+  logic            write_slip_q;
+  logic      [7:2] read_addr_q;
+  logic            framing_q;
+  logic            symbol_q;
+  logic            burst_q;
+  logic            slip_q;
+  int unsigned     arriving_q;
+
+  function automatic bit is_runtime(logic [7:2] word);
+    return word inside {6'h02, 6'h03, 6'h04, 6'h05};
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_open         <= 1'b0;
+      in_start_q      <= 1'b0;
+      event_fill      <= 0;
+      first_beat_seen <= 1'b0;
+      framing_q       <= 1'b0;
+      symbol_q        <= 1'b0;
+      burst_q         <= 1'b0;
+      slip_q          <= 1'b0;
+      arriving_q      <= 0;
+    end else begin
+      logic        write_acts;
+      logic        read_acts;
+      int unsigned stored;
+      write_acts = s_axil_bvalid && !b_valid_q;
+      read_acts  = s_axil_rvalid && !r_valid_q && read_addr_q == AddrEvent[7:2];
+
+      if (s_axis_tvalid && s_axis_tready) begin
+        hit(CoverInRestart, s_axis_tuser && in_open);
+        hit(CoverInRestartTwice, s_axis_tuser && in_open && in_start_q);
+        if (s_axis_tuser || !in_open) begin
+          first_beat_cycle <= now;
+          first_beat_seen  <= 1'b1;
+        end
+        in_open    <= !s_axis_tlast;
+        in_start_q <= s_axis_tuser;
+      end
+
+      // A read that meets a new event in a full FIFO makes no room for it
+      stored = (event_fill + arriving_q > EventDepth) ? EventDepth - event_fill : arriving_q;
+      hit(CoverSameEventRead, read_acts && slip_q);
+      hit(CoverSameFullRead, read_acts && slip_q && event_fill == EventDepth);
+      event_fill <= event_fill + stored - ((read_acts && event_fill != 0) ? 1 : 0);
+
+      hit(CoverSameStatusClear, write_acts && write_addr_q == AddrStatus[7:2]
+          && ((write_framing_q && framing_q) || (write_slip_q && slip_q)));
+      hit(CoverSameCountClear, write_acts && write_addr_q == AddrCtrl[7:2] && write_slip_q
+          && (symbol_q || burst_q));
+
+      // A run-time write against the transfer of a first beat
+      if (write_acts && is_runtime(write_addr_q)) begin
+        hit(CoverSameWriteStart, s_axis_tvalid && s_axis_tready && (s_axis_tuser || !in_open));
+        hit(CoverNextWriteStart, first_beat_seen && now == first_beat_cycle + 1);
+      end
+
+      if (s_axil_awvalid && s_axil_awready) write_addr_q <= s_axil_awaddr;
+      if (s_axil_wvalid && s_axil_wready) begin
+        write_framing_q <= s_axil_wdata[StatusFramingBit];
+        write_slip_q    <= s_axil_wdata[0];
+      end
+      if (s_axil_arvalid && s_axil_arready) read_addr_q <= s_axil_araddr;
+      framing_q  <= csr_in_stat_i.framing;
+      symbol_q   <= csr_in_stat_i.symbol;
+      burst_q    <= csr_in_stat_i.burst;
+      slip_q     <= csr_check_i.slip_x || csr_check_i.slip_y;
+      arriving_q <= int'(csr_check_i.slip_x) + int'(csr_check_i.slip_y);
+    end
+  end
+
+  // ===========================================================================
+  // Input ready against tvalid and tuser
+  // ===========================================================================
+
+  // Every cycle s_axis_tvalid, s_axis_tuser and s_axis_tlast are flipped and
+  // restored before the falling edge, and s_axis_tready must not follow. The
+  // flips are gone before the next rising edge, so the design never samples
+  // them.
+  longint unsigned ready_probes;
+  longint unsigned ready_changes;
+
+  initial begin
+    probe_valid_o = 1'b0;
+    probe_user_o  = 1'b0;
+    probe_last_o  = 1'b0;
+    ready_probes  = 0;
+    ready_changes = 0;
+  end
+
+  task automatic probe_ready();
+    logic  ready_start;
+    string changed;
+    changed = "";
+    #1;
+    if (!rst_ni) return;
+    ready_start   = s_axis_tready;
+    probe_valid_o = 1'b1;
+    #0.5;
+    if (s_axis_tready !== ready_start) changed = "tvalid";
+    probe_user_o = 1'b1;
+    #0.5;
+    if (s_axis_tready !== ready_start && changed == "") changed = "tvalid and tuser";
+    probe_last_o = 1'b1;
+    #0.5;
+    if (s_axis_tready !== ready_start && changed == "") changed = "tvalid, tuser and tlast";
+    probe_valid_o = 1'b0;
+    #0.5;
+    if (s_axis_tready !== ready_start && changed == "") changed = "tuser and tlast";
+    probe_user_o = 1'b0;
+    #0.5;
+    if (s_axis_tready !== ready_start && changed == "") changed = "tlast";
+    probe_last_o = 1'b0;
+
+    // Reset can be asserted at a falling edge and drops the ready on its own
+    if (!rst_ni) return;
+    ready_probes++;
+    if (in_open && ready_start) hit(CoverReadyProbeOpen, 1'b1);
+    if (changed != "") begin
+      string burst;
+      if (in_open) burst = "open";
+      else burst = "closed";
+      ready_changes++;
+      if (ready_changes == 1) begin
+        kvr_tb_pkg::check_fail($sformatf(
+                               "s_axis_tready moved from %0b between edges when %s was flipped, burst %s",
+                               ready_start,
+                               changed,
+                               burst
+                               ));
+      end
+    end
+  endtask
+
+  always @(posedge clk_i) if (rst_ni) probe_ready();
+
   function automatic void report();
+    $display("ready probes %0d, s_axis_tready moved in %0d", ready_probes, ready_changes);
+    if (ready_probes == 0) kvr_tb_pkg::check_fail("s_axis_tready was never probed");
+    else if (ready_changes == 0) kvr_tb_pkg::check_pass();
     for (int i = 0; i < CoverCount; i++) $display("cover %s %0d", CoverNames[i], cover_hits[i]);
   endfunction
 

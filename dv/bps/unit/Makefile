@@ -11,6 +11,13 @@ SEED    ?= 1
 JOBS    ?= 2
 TIMEOUT ?= 300
 
+# COVERAGE=1 instruments the RTL and binds the unit cover points, and each
+# case writes cov.dat beside its log. A case without its data file fails.
+COVERAGE  ?=
+COV_FLAGS  = $(if $(COVERAGE),--coverage-line --coverage-user $(ROOT)/dv/coverage/cov.vlt \
+               $(ROOT)/dv/coverage/kvr_bps_$(1)_cover.sv)
+COV_FILE   = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+
 # Builds named b<B>_g<G>_w<SampleWidth>_d<DistWidth>_n<MaxHalfWindow>
 DEFAULT       := b32_g8_w8_d6_n31
 METRIC_BUILDS := $(DEFAULT) b16_g8_w8_d6_n31 b32_g8_w10_d6_n31
@@ -32,7 +39,8 @@ VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL
 
 COMMON_SOURCES := $(HERE)/kvr_bps_unit.f $(HERE)/tb.vlt $(HERE)/tb_kvr_bps_unit.svh \
   $(wildcard $(RTL)/kvr_bps_pkg.sv $(RTL)/kvr_bps_trig_pkg.sv $(RTL)/kvr_bps_typedef.svh \
-             $(RTL)/kvr_ram_*.sv)
+             $(RTL)/kvr_ram_*.sv) \
+  $(if $(COVERAGE),$(wildcard $(ROOT)/dv/coverage/cov.vlt $(ROOT)/dv/coverage/kvr_bps_*_cover.sv))
 
 unit_sources = $(sort $(wildcard $(RTL)/kvr_bps_$(1).sv $(RTL)/kvr_bps_$(1)_*.sv))
 
@@ -46,7 +54,7 @@ defines = +define+KVR_BPS_PHASES=$(call field,b,$(1)) \
 verilate = verilator $(VERILATOR_FLAGS) $(call defines,$(2)) \
   --top-module tb_kvr_bps_$(1) -Mdir $(3) -o tb \
   $(HERE)/tb.vlt -F $(HERE)/kvr_bps_unit.f $(4) $(HERE)/$(1)/tb_kvr_bps_$(1).sv \
-  > $(3)/build.log 2>&1
+  $(call COV_FLAGS,$(1)) > $(3)/build.log 2>&1
 
 .PHONY: test faults fault-build clean
 
@@ -80,9 +88,11 @@ for case in $$($(PYTHON) $(HERE)/$(1)/gen.py --config $(2) --list); do \
     failed=$$((failed + 1)); continue; \
   fi; \
   timeout $(TIMEOUT) $(3) +case=$$case +dir=$$out +seed=$(SEED) \
-    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$out/run.log 2>&1; \
+    +verilator+seed+$(SEED) +verilator+rand+reset+2 $(call COV_FILE,$$out/cov.dat) \
+    > $$out/run.log 2>&1; \
   status=$$?; \
   line=$$(grep -E '^(PASS|FAIL) ' $$out/run.log | tail -n 1); \
+  $(if $(COVERAGE),if [ ! -s $$out/cov.dat ]; then status=1; line="FAIL $$case: no coverage data"; fi;) \
   if [ $$status -eq 0 ] && [ "$${line%% *}" = PASS ]; then \
     echo "$(4) $$line"; passed=$$((passed + 1)); \
   else \
