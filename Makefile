@@ -16,7 +16,7 @@ BPS_F   := $(ROOT)/rtl/kvr_bps_top.f
 LINT_BUILDS := 128 32
 
 # CI targets run one after another while the proofs run beside them
-CI_STEPS    := coverage mutants params bps-test bps-mutants
+CI_STEPS    := coverage mutants params bps-params bps-mutants
 
 # Compiler cache for every simulator build below this folder. Verilator
 # rewrites all of its C++ files on each run, so make alone would recompile
@@ -30,18 +30,20 @@ endif
         perf accuracy params formal coverage synth pnr mutants equivalence \
         gate-smoke gate-xcheck clean \
         bps-lint bps-elab bps-test bps-unit-tests bps-params bps-perf bps-accuracy bps-synth \
-        bps-mutants bps-equivalence bps-pnr
+        bps-mutants bps-equivalence bps-pnr bps-gate-smoke bps-gate-xcheck bps-coverage \
+        bps-formal
 
 # =============================================================================
 # CI entry
 # =============================================================================
 
-# The unit and top-level tests of `test` run once, in the coverage builds,
-# which keep the assertions of the plain builds and fail on any failed run.
-# The proofs take one or two cores, so they run beside the simulations.
+# The unit and top-level tests of `test` and `bps-test` run once, in the
+# coverage builds, which keep the assertions of the plain builds and fail on
+# any failed run. The proofs take one or two cores, so they run beside the
+# simulations.
 ci: lint elab sw-check model-tests bps-lint bps-elab
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory formal > $(BUILD)/ci-formal.log 2>&1 & formal=$$!; \
+	@$(MAKE) --no-print-directory formal bps-formal > $(BUILD)/ci-formal.log 2>&1 & formal=$$!; \
 	status=0; \
 	for target in $(CI_STEPS); do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
@@ -108,8 +110,15 @@ accuracy:
 formal:
 	$(MAKE) --no-print-directory -C $(ROOT)/dv/formal formal BUILD=$(BUILD)/formal
 
+# Each block has its own figures and gate
 coverage:
-	$(MAKE) --no-print-directory -C $(ROOT)/dv/coverage coverage BUILD=$(BUILD)/coverage JOBS=$(JOBS)
+	@status=0; \
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/coverage coverage BUILD=$(BUILD)/coverage JOBS=$(JOBS) || status=1; \
+	$(MAKE) --no-print-directory bps-coverage || status=1; \
+	exit $$status
+
+bps-coverage:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/coverage bps-coverage BUILD=$(BUILD)/bps-coverage JOBS=$(JOBS)
 
 mutants:
 	$(PYTHON) $(ROOT)/dv/mutants/run.py --build $(BUILD)/mutants --jobs 4
@@ -145,6 +154,13 @@ gate-smoke:
 gate-xcheck:
 	$(MAKE) --no-print-directory -C $(ROOT)/dv/gate xcheck BUILD=$(BUILD)/gate PNR=$(BUILD)/pnr
 
+# The Kinvara-BPS checks take the routed netlist of make bps-pnr
+bps-gate-smoke:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/gate bps-smoke BUILD=$(BUILD)/gate PNR=$(BUILD)/bps-pnr
+
+bps-gate-xcheck:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/gate bps-xcheck BUILD=$(BUILD)/gate PNR=$(BUILD)/bps-pnr
+
 # =============================================================================
 # Kinvara-BPS
 # =============================================================================
@@ -171,6 +187,9 @@ bps-test bps-params bps-perf bps-accuracy: bps-%:
 
 bps-synth:
 	$(MAKE) --no-print-directory -C $(ROOT)/syn bps-synth BUILD=$(BUILD)/bps-synth
+
+bps-formal:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/formal/bps formal BUILD=$(BUILD)/bps-formal
 
 bps-pnr:
 	$(MAKE) --no-print-directory -C $(ROOT)/syn bps-pnr BUILD=$(BUILD)/bps-pnr

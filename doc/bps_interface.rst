@@ -243,7 +243,7 @@ k >= 1 the step and the index are
    P(k)     = (P(k-1) + delta(k)) mod 4B
 
 so the phase moves by at most an eighth of a turn per symbol. The jump flag of
-symbol k is set when J is not 0, k >= 1 and |delta(k)| >= J. It marks where
+symbol k is set when J is not 0, k >= 1 and ``|delta(k)| >= J``. It marks where
 the unwrapping may have slipped.
 
 5.5 Pilots, acquisition and slips

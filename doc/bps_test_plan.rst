@@ -146,8 +146,8 @@ generator starts a new model segment with the reset values of every register.
 A burst uses the registers that the generator holds when its first beat is
 queued. Before a write of a run-time register, the generator inserts
 ``inwait`` when a burst start may still wait in the queue, so the write
-never races the first beat of a burst. Only ``first_beat_writes`` places a
-write against a first beat, with ``timed``.
+never races the first beat of a burst. Only ``first_beat_writes`` and
+``held_writes`` place a write against a first beat, with ``timed``.
 
 2.3 Protocol checks
 -------------------
@@ -175,7 +175,20 @@ Input ready                      ``s_axis_tready`` keeps its value while
                                  ``s_axis_tlast`` are flipped and restored in
                                  turn between two edges in every cycle out of
                                  reset
+Held start beat spacing          After a start beat accepted in an open burst,
+                                 the next input beat is accepted no earlier than
+                                 (N + 1) C cycles later, with N the half-window
+                                 of the open burst. When the held beat also
+                                 carries tlast, the bound is (N + N' + 1) C,
+                                 with N' its own half-window.
+Burst end spacing                After a beat with tlast, the next input beat is
+                                 accepted no earlier than (N + 1) C cycles
+                                 later, with N the half-window of the burst
 ===============================  ==============================================
+
+The spacing checks follow N from the HALF_WINDOW writes seen at the port. A
+write whose response rises in the cycle of a first beat, held or not, gives
+that burst its N.
 
 3. Reference model
 ==================
@@ -302,6 +315,21 @@ Case                      Content and checks                                  Co
                           to +3 from the first beat of a burst. The burst
                           takes the new N when the response is valid in that
                           cycle or earlier, and the next burst always does.
+``held_writes``           Writes of HALF_WINDOW, PILOT_PERIOD, PILOT_SEED     Sections 5.1, 10
+                          and JUMP_THRESHOLD with the response at offsets
+                          from -3 to N C + 3, at most 16, from the transfer
+                          of a held start beat, with N the open burst's
+                          half-window (1 to 3). The held burst takes the new
+                          value when the response is valid in the transfer
+                          cycle or earlier, and the burst after it always
+                          does. BURSTS, SYMBOLS, FRAMING_ERRORS, PILOTS.
+``restart_credit``        Open bursts one symbol shorter than the output      Sections 5.1, 8
+                          FIFO depth (40 in the default build), as long,
+                          one longer and N longer, each closed by start
+                          marks, one with tlast, while the output is held
+                          long enough to take every credit, at N of 1, 2
+                          and N_max. Outputs, counters and STATUS after the
+                          release.
 ``reset_traffic``         Reset with beats in flight and with the output      Section 9
                           held, register and counter values after reset,
                           a stream beat, a write and a read from the release
@@ -314,9 +342,9 @@ Case                      Content and checks                                  Co
 
 ``make -C dv/bps params`` builds the configurations below and runs the cases
 ``worked_example``, ``short_bursts``, ``half_window_limits``,
-``full_scale_noise``, ``quarter_slips``, ``start_after_gap``, ``access_rules``
-and ``decision_boundaries`` on each, bit-exact against the model of that
-configuration. Together the builds take every legal value of each build
+``full_scale_noise``, ``quarter_slips``, ``start_after_gap``, ``access_rules``,
+``decision_boundaries``, ``restart_marks`` and ``held_writes`` on each,
+bit-exact against the model of that configuration. Together the builds take every legal value of each build
 parameter of the Kinvara-BPS Interface Specification, section 3 (B of 16, 32
 and 64, G of 4, 8 and 16, W of 8, 9 and 10, D of 5, 6 and 7, N_max of 3, 7, 15
 and 31), and every window sum width from 8 to 13 bits.
@@ -404,6 +432,14 @@ Cover point            Event
 ``same_write_start``   Run-time write response valid in the cycle of a first
                        beat
 ``next_write_start``   The same one cycle after the first beat
+``same_write_held``    Run-time write response valid in the transfer cycle of
+                       a held start beat
+``write_during_hold``  Run-time write response valid after the transfer of a
+                       held start beat and no later than its start
+``restart_no_credit``  Start mark waiting in an open burst while the accepted
+                       symbols that have not left take every credit
+``held_next_exact``    Input beat accepted exactly at the bound of the held
+                       start beat spacing check
 =====================  ========================================================
 
 Coverage builds add cover points of their own. The files ``kvr_bps_*cover.sv``
@@ -683,16 +719,15 @@ cycle, a write response valid in the cycle of a first beat and one cycle
 later, the rise and the fall of ``irq_o``, and a counter read during an
 increment.
 
-``dv/formal/bps/kvr_bps_csr_fv_bugs.sh BUILD`` applies each deliberate test bug
-of ``kvr_bps_csr_fv_bugs.tsv`` with one sed script to a copy of the RTL and
-runs a bounded check of 12 cycles with only the named property and without the
+``make -C dv/formal/bps csr-bugs`` applies each deliberate test bug of
+``kvr_bps_csr_fv_bugs.tsv`` with one sed script to a copy of the RTL and runs a bounded check of 12 cycles with only the named property and without the
 helper invariants. A row passes when exactly that property fails. The test bugs
 are never applied to the product.
 
 The core also states the properties as concurrent assertions. The testbench
-``kvr_bps_csr_fv_tb``, built with ``verilator --binary --timing --assert``
-from the package, the unit, the core and the testbench, runs them for 200,000
-cycles of random traffic with the served flags taken from the unit. It fails
+``kvr_bps_csr_fv_tb`` (``make -C dv/formal/bps csr-sim``) runs them in
+Verilator for 200,000 cycles of random traffic with the served flags taken
+from the unit. It fails
 on any failed check and when a cover point of the cover task is never hit.
 
 The following table gives the figures of the last runs on one core.
@@ -700,11 +735,11 @@ The following table gives the figures of the last runs on one core.
 ==========================================  ==================================
 Run                                         Result
 ==========================================  ==================================
-``kvr_bps_csr_fv:prove``                    Pass, 159 s (induction 155 s)
+``kvr_bps_csr_fv:prove``                    Pass, 163 s
 ``kvr_bps_csr_fv:cover``                    Pass, every point by step 7,
-                                            85 s
+                                            89 s
 ``kvr_bps_csr_fv_bugs.sh``                  17 of 17 test bugs caught by
-                                            their property, 253 s in all
+                                            their property, 286 s in all
 ``kvr_bps_csr_fv_tb``                       Pass, every cover point hit
 ==========================================  ==================================
 
@@ -728,26 +763,27 @@ depth 12 with the smtbmc engine and yices, together with all 18 helper
 invariants. The last column names the deliberate test bug of
 ``kvr_bps_flow_bugs.tsv`` that shows the property failing.
 
-====  ==========================================  ======  ===========================
-ID    Property                                    Result  Deliberate test bug
-====  ==========================================  ======  ===========================
-P1    A watched symbol is the first symbol on     Proved  ``p1_store_read_address``,
-      the slot bus after its transfer, its store          the store read at the
-      read returns it, and it leaves once, as             write pointer
-      the output beat that follows exactly the
-      symbols accepted before it, with the
-      data, user bits and ``tlast`` that the
-      FIFO received for it
-P2    No output FIFO write while the FIFO holds   Proved  ``p2_fifo_shallow``, a FIFO
-      its depth in entries                                of 4 entries
-P3    Credits + symbols in flight + held beats    Proved  ``p3_credit_while_held``, a
-      + a credit on its way back = 16, plus 1             credit for every cycle with
-      while a start beat waits in the hold                a valid head
-      register
-P4    A beat presented while the output is        Proved  ``p4_ready_all_credits``,
-      ready and no flush runs is never kept               ready only with every
-      waiting for 4 cycles in a row                       credit back
-====  ==========================================  ======  ===========================
+====  ======================================  =====  ======  ==========================
+ID    Property                                Depth  Result  Deliberate test bug
+====  ======================================  =====  ======  ==========================
+P1    A watched symbol is the first symbol    12     Proved  ``p1_store_read_address``,
+      on the slot bus after its transfer,                    the store read at the
+      its store read returns it, and it                      write pointer
+      leaves once, as the output beat that
+      follows exactly the symbols accepted
+      before it, with the data, user bits
+      and ``tlast`` that the FIFO received
+      for it
+P2    No output FIFO write while the FIFO     12     Proved  ``p2_fifo_shallow``, a
+      holds its depth in entries                             FIFO of 4 entries
+P3    Credits + symbols in flight + held      12     Proved  ``p3_credit_while_held``,
+      beats + a credit on its way back =                     a credit for every cycle
+      16, plus 1 while a start beat waits                    with a valid head
+      in the hold register
+P4    A beat presented while the output is    12     Proved  ``p4_ready_all_credits``,
+      ready and no flush runs is never kept                  ready only with every
+      waiting for 3 cycles in a row                          credit back
+====  ======================================  =====  ======  ==========================
 
 The watched symbol of P1 is the first accepted beat at which a free input
 ``pick`` is high, so the proof covers every beat of every trace. From then on
@@ -760,7 +796,8 @@ burst and a start beat transferred in an open burst ends that burst, and each
 end starts a flush that runs until a slot with the last flag appears on the
 slot bus. A held start beat with ``tlast`` is therefore followed by two
 flushes. These ends are seen at the ports and on the slot bus only. The cover
-task reaches three waiting cycles, so the bound of P4 is exact.
+task reaches two waiting cycles, and the same proof with a bound of 2 fails
+from reset, so the bound of P4 is exact.
 
 The helper invariants state the following:
 
@@ -809,24 +846,30 @@ applied to the product.
 checked for every symbol, with queues of the accepted symbols and of the
 written beats in place of the one watched symbol. With both files added to
 the testbench build, every case of ``make -C dv/bps test`` passed at
-``b16_g8_w8_d6_n3`` (37 runs), and with ``p3_credit_while_held`` applied
-``a_flow_credits`` stopped ``short_bursts`` and ``random_traffic``.
+``b16_g8_w8_d6_n3`` (37 runs). On the RTL before the hold register, with
+``p3_credit_while_held`` applied, ``a_flow_credits`` stopped ``short_bursts``
+and ``random_traffic``.
 
 The following table gives the figures of the last runs on one core each.
 
 ===========================  ==========================================
 Run                          Result
 ===========================  ==========================================
-``kvr_bps_flow_fv:p1``       Pass, 19 s
-``kvr_bps_flow_fv:p2``       Pass, 27 s
-``kvr_bps_flow_fv:p3``       Pass, 24 s
-``kvr_bps_flow_fv:p4``       Pass, 24 s
-``kvr_bps_flow_fv:cover``    Pass, every point by cycle 37, 44 s
-``kvr_bps_flow_bugs.sh``     4 of 4 test bugs caught, 34 s in all
+``kvr_bps_flow_fv:p1``       Pass, 18 s
+``kvr_bps_flow_fv:p2``       Pass, 36 s
+``kvr_bps_flow_fv:p3``       Pass, 21 s
+``kvr_bps_flow_fv:p4``       Pass, 18 s
+``kvr_bps_flow_fv:cover``    Pass, every point by cycle 34, 25 s
+``kvr_bps_flow_bugs.sh``     4 of 4 test bugs caught, by cycles 17, 31,
+                             23 and 7, 34 s in all
 ===========================  ==========================================
 
-The proofs hold for this one build only. The bound of 4 cycles in P4 is
-proved at C = 2, and the concurrent assertion takes C + 2 for other builds
-without proof. Many helper invariants name internal registers of the ingest
-unit, the pipelines and the egress unit, so a change to those units may need
-new invariants even where the properties still hold.
+The proofs hold for this one build only. The bound of 3 cycles in P4 is
+proved at C = 2, and the concurrent assertion takes C + 1 for other builds
+without proof. That guess is wrong. In the default build (C = 4) a run with
+the bound C + 2 stopped ``framing_errors`` (model seed 2, seed 82) and
+``random_traffic`` (model seed 2, seed 182) on a beat that waited 6 cycles,
+so ``a_flow_accept_bound`` fails there until a bound for C > 2 is proved.
+Many helper invariants name internal registers of the ingest unit, the
+pipelines and the egress unit, so a change to those units may need new
+invariants even where the properties still hold.

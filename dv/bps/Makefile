@@ -15,7 +15,7 @@ CONFIG          ?= b32_g8_w8_d6_n31
 # Between them the parameter builds take every legal value of each parameter
 PARAMS          := b16_g8_w8_d6_n31 b16_g4_w9_d5_n7 b32_g16_w10_d7_n31 \
                    b64_g16_w8_d7_n3 b64_g4_w10_d6_n15 b32_g4_w8_d5_n3
-PARAMS_CASES    := worked_example,short_bursts,half_window_limits,full_scale_noise,quarter_slips,start_after_gap,access_rules,decision_boundaries
+PARAMS_CASES    := worked_example,short_bursts,half_window_limits,full_scale_noise,quarter_slips,start_after_gap,access_rules,decision_boundaries,restart_marks,held_writes
 
 # One case only: make test CASE=short_bursts [SEED=3 SRC_GAP=20 SINK_STALL=50]
 # More stimulus: make test MODEL_SEEDS=20 runs model seeds 1 to 20
@@ -33,9 +33,12 @@ ACCURACY_BURSTS ?= 64
 COVERAGE        ?=
 
 RTL_F           := $(ROOT)/rtl/kvr_bps_top.f
+
+# Symbol flow assertions of the proofs, bound into the RTL build only
+FLOW_CHECKS     := $(ROOT)/dv/formal/bps/kvr_bps_flow_checks.sv $(ROOT)/dv/formal/bps/kvr_bps_flow_bind.sv
 SOURCES         := $(wildcard $(ROOT)/rtl/kvr_bps_*.sv $(ROOT)/rtl/kvr_bps_*.svh $(ROOT)/rtl/kvr_ram_*.sv) \
                    $(RTL_F) $(wildcard $(BPS)/tb/*.sv $(BPS)/tb/*.f $(BPS)/tb/*.vlt) \
-                   $(wildcard $(ROOT)/dv/tb/kvr_tb_pkg.sv $(ROOT)/dv/tb/kvr_axi*.sv $(ROOT)/dv/tb/kvr_tb_watchdog.sv) \
+                   $(FLOW_CHECKS) $(wildcard $(ROOT)/dv/tb/kvr_tb_pkg.sv $(ROOT)/dv/tb/kvr_axi*.sv $(ROOT)/dv/tb/kvr_tb_watchdog.sv) \
                    $(if $(COVERAGE),$(wildcard $(ROOT)/dv/coverage/kvr_bps_*.sv $(ROOT)/dv/coverage/cov.vlt))
 
 # Design warnings belong to lint, so they do not stop a test build. An
@@ -72,7 +75,7 @@ $(BUILD)/%/Vkvr_bps_tb: $(SOURCES)
 	  +define+KVR_BPS_DIST_WIDTH=$(call field,d,$*) \
 	  +define+KVR_BPS_HALF_WINDOW=$(call field,n,$*) \
 	  -Mdir $(BUILD)/$* -o Vkvr_bps_tb \
-	  $(BPS)/tb/kvr_bps_tb.vlt -F $(RTL_F) -F $(BPS)/tb/kvr_bps_tb.f \
+	  $(BPS)/tb/kvr_bps_tb.vlt -F $(RTL_F) -F $(BPS)/tb/kvr_bps_tb.f $(FLOW_CHECKS) \
 	  $(if $(COVERAGE),$(COVERAGE_FLAGS) '+define+KVR_COV_DIR="$(BUILD)/$*/coverage"') \
 	  > $(BUILD)/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$*/build.log; echo "build: $* failed"; exit 1; }
