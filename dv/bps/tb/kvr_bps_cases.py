@@ -18,8 +18,8 @@ import kvr_bps_model as km  # noqa: E402
 from kvr_bps_case import (BURSTS, CAP, COUNTER_REGS, CTRL, DROPPED_EVENTS,  # noqa: E402
                           EVENT, EVENT_FILL, FRAMING_BIT, FRAMING_ERRORS, HALF_WINDOW, ID,
                           IRQ_ENABLE, JUMP_THRESHOLD, MAPPED, OKAY, OVERFLOW_BIT,
-                          PILOT_PERIOD, PILOT_SEED, SLIP_BIT, SLVERR, STATUS, SYMBOLS, Case,
-                          beats_of)
+                          PILOT_PERIOD, PILOT_SEED, PILOTS, SLIP_BIT, SLVERR, STATUS, SYMBOLS,
+                          Case, beats_of)
 from kvr_bps_channel import make_bursts  # noqa: E402
 from kvr_bps_float import float_bps  # noqa: E402
 from kvr_bps_model import BpsConfig, BpsRegs  # noqa: E402
@@ -990,6 +990,128 @@ def random_traffic(args, rng):
     c.check_counters()
     c.check_status()
     c.check_events()
+    return c
+
+
+# =============================================================================
+# Held start beats
+# =============================================================================
+
+# Largest offset that a timed access can aim at
+SWEEP_LIMIT = 16
+
+
+def in_lines(c, beats):
+    for beat in beats:
+        c.line(f'in {int(beat.start):x} {int(beat.last):x} {beat.tdata():016x}')
+
+
+def out_lines(c, beats, orders=None):
+    for beat in beats:
+        text = f'{int(beat.tlast):x} {beat.tuser:010x} {beat.tdata:016x}'
+        c.line(f'outif {orders} {text}' if orders else f'out {text}')
+
+
+@case
+def held_writes(args, rng):
+    c = Case(args.cfg, 'run-time writes answered from the transfer to the start of a held beat')
+    cfg = args.cfg
+    open_half = max(1, min(3, 13 // cfg.cycles))
+    last_offset = min(open_half * cfg.cycles + 3, SWEEP_LIMIT)
+    old = BpsRegs(half_window=open_half, period=4, seed_x=0x0001, seed_y=0x7FFF, jump=0)
+
+    # The sink is held until the beats that the order picks are queued, so every
+    # symbol before then must fit the credits of the smallest build
+    lengths = (4, 5, 3)
+    held_at = lengths[0] + 1
+    queued = lengths[0] + lengths[1]
+    writes = ((HALF_WINDOW, 1 if open_half > 1 else min(4, cfg.max_half_window), 'half_window'),
+              (PILOT_PERIOD, 3, 'period'), (PILOT_SEED, 0x00020003, None),
+              (JUMP_THRESHOLD, 1, 'jump'))
+
+    for addr, value, name in writes:
+        new = copy.copy(old)
+        if name is None:
+            new.seed_x, new.seed_y = value & 0x7FFF, (value >> 16) & 0x7FFF
+        else:
+            setattr(new, name, value)
+
+        # Data on which the held burst shows which values it took
+        for _ in range(40):
+            ch = channel(args, rng, sum(lengths), period=old.period, snr_db=SNR_LOW - 4,
+                         linewidth_time=1e-3)
+            rows = ch.containers[0]
+            beats = (beats_of(rows[:lengths[0]], last=False)
+                     + beats_of(rows[lengths[0]:queued], last=False) + beats_of(rows[queued:]))
+            taken = c.model.run(beats, [old, new, new])
+            missed = c.model.run(beats, [old, old, new])
+            if [(b.tuser, b.tdata) for b in taken.beats] != \
+                    [(b.tuser, b.tdata) for b in missed.beats]:
+                break
+        require([(b.tuser, b.tdata) for b in taken.beats] !=
+                 [(b.tuser, b.tdata) for b in missed.beats], f'write of {addr:02x} does not show')
+        learned = c.model.run(beats, [old, old, old])
+
+        for offset in (None,) + tuple(range(-3, last_offset + 1)):
+            c.reset()
+            set_regs(c, half_window=old.half_window, period=old.period,
+                     seed=old.seed_word(), jump=old.jump)
+            c.line(f'sinkhold {300 + 40 * cfg.cycles}')
+            c.line('traffic 0 0')
+            c.line('wait 20')
+            c.line('anchor')
+            if offset is not None:
+                c.timed_write('in', held_at, offset, addr, value)
+            c.line('wait 12')
+            in_lines(c, beats[:queued])
+            if offset is None:
+                c.line(f'learn in {held_at}')
+                in_lines(c, beats[queued:])
+                out_lines(c, learned.beats)
+                c.line('drain')
+                continue
+
+            # A response in the transfer cycle or earlier applies to the held burst
+            c.line('timedwait')
+            in_lines(c, beats[queued:])
+            out_lines(c, taken.beats, '01')
+            out_lines(c, missed.beats, '2')
+            c.line('drain')
+            c.read(addr, value)
+            c.read(BURSTS, 3)
+            c.read(SYMBOLS, sum(lengths))
+            c.read(FRAMING_ERRORS, 2)
+            c.read_by_order(PILOTS, taken.counters['PILOTS'], taken.counters['PILOTS'],
+                            missed.counters['PILOTS'])
+    c.line('traffic')
+    return c
+
+
+@case
+def restart_credit(args, rng):
+    c = Case(args.cfg, 'start marks in open bursts while the held output takes every credit')
+    cfg = args.cfg
+    depth = cfg.max_half_window + 1 + -(-16 // cfg.cycles) + 4
+    c.write(IRQ_ENABLE, FRAMING_BIT)
+    for n in sorted({1, 2, cfg.max_half_window}):
+        set_regs(c, half_window=n, period=7)
+        for open_length in (depth - 1, depth, depth + 1, depth + n):
+            segments = ((open_length, False), (1, False), (1, True), (4, False), (5, True))
+            ch = channel(args, rng, sum(length for length, _ in segments), period=7,
+                         snr_db=SNR_LOW, linewidth_time=1e-4)
+            rows = ch.containers[0]
+            beats = []
+            for length, last in segments:
+                beats += beats_of(rows[:length], last=last)
+                rows = rows[length:]
+
+            # The hold outlasts the open burst taking every credit with a start mark waiting
+            c.line(f'sinkhold {(open_length + 2 * n + 12) * cfg.cycles + 300}')
+            result = c.send(beats)
+            require(len(result.beats) == len(c.segment), 'symbols lost in the model')
+            c.drain()
+        c.check_counters()
+        c.check_status()
     return c
 
 

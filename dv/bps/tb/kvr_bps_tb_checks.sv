@@ -3,8 +3,9 @@
 // -----------------------------------------------------------------------------
 
 module kvr_bps_tb_checks #(
-    parameter int unsigned SlotCycles = 4,
-    parameter int unsigned EventDepth = 8
+    parameter int unsigned SlotCycles    = 4,
+    parameter int unsigned EventDepth    = 8,
+    parameter int unsigned MaxHalfWindow = kvr_bps_pkg::KvrBpsDefaultCfg.MaxHalfWindow
 ) (
     input logic         clk_i,
     input logic         rst_ni,
@@ -252,7 +253,7 @@ module kvr_bps_tb_checks #(
   // Cover points
   // ===========================================================================
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     CoverInBackToBack,
     CoverInStalled,
     CoverInBothMarks,
@@ -283,6 +284,10 @@ module kvr_bps_tb_checks #(
     CoverSameCountClear,
     CoverSameWriteStart,
     CoverNextWriteStart,
+    CoverSameWriteHeld,
+    CoverWriteDuringHold,
+    CoverRestartNoCredit,
+    CoverHeldNextExact,
     CoverCount
   } cover_t;
 
@@ -316,7 +321,11 @@ module kvr_bps_tb_checks #(
       "same_status_clear",
       "same_count_clear",
       "same_write_start",
-      "next_write_start"
+      "next_write_start",
+      "same_write_held",
+      "write_during_hold",
+      "restart_no_credit",
+      "held_next_exact"
   };
 
   longint unsigned cover_hits[CoverCount];
@@ -451,6 +460,111 @@ module kvr_bps_tb_checks #(
       burst_q    <= csr_in_stat_i.burst;
       slip_q     <= csr_check_i.slip_x || csr_check_i.slip_y;
       arriving_q <= int'(csr_check_i.slip_x) + int'(csr_check_i.slip_y);
+    end
+  end
+
+  // ===========================================================================
+  // Flush slots before the next beat
+  // ===========================================================================
+
+  // N is followed from the HALF_WINDOW writes seen at the port. A write whose
+  // response rises in the cycle of a first beat applies to that burst.
+  localparam logic [7:2]  AddrHalfWindow = 6'h02;
+  localparam int unsigned ResetHalf      = MaxHalfWindow < 15 ? MaxHalfWindow : 15;
+  localparam int unsigned PipeSlots      = 1 + (16 + SlotCycles - 1) / SlotCycles;
+  localparam int unsigned OutDepth       = MaxHalfWindow + PipeSlots + 4;
+
+  logic     [ 5:0] write_data_q;
+  int unsigned     half_live;
+  int unsigned     half_burst;
+  bit              gap_due;
+  bit              gap_held;
+  bit              gap_last;
+  longint unsigned gap_from;
+  int unsigned     gap_cycles;
+  bit              hold_open;
+  longint unsigned hold_transfer;
+  longint unsigned hold_start;
+  longint unsigned symbols_in;
+  longint unsigned symbols_out;
+
+  function automatic int unsigned limit_half(logic [5:0] data);
+    int unsigned value = int'(data);
+    if (value < 1) return 1;
+    if (value > MaxHalfWindow) return MaxHalfWindow;
+    return value;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_live   <= ResetHalf;
+      half_burst  <= ResetHalf;
+      gap_due     <= 1'b0;
+      hold_open   <= 1'b0;
+      symbols_in  <= 0;
+      symbols_out <= 0;
+    end else begin
+      logic            write_acts;
+      logic            accept;
+      logic            held;
+      logic            first;
+      int unsigned     half_now;
+      int unsigned     half_end;
+      longint unsigned taken;
+      write_acts = s_axil_bvalid && !b_valid_q && s_axil_bresp == 2'b00;
+      accept     = s_axis_tvalid && s_axis_tready;
+      held       = accept && s_axis_tuser && in_open;
+      first      = accept && (s_axis_tuser || !in_open);
+      half_now   = (write_acts && write_addr_q == AddrHalfWindow) ? limit_half(write_data_q)
+                                                                : half_live;
+
+      // Run-time writes against a held start beat
+      if (write_acts && is_runtime(write_addr_q)) begin
+        hit(CoverSameWriteHeld, held);
+        hit(CoverWriteDuringHold, hold_open && now > hold_transfer && now <= hold_start);
+      end
+
+      // Credits as the ports show them. A held beat takes its own at its start.
+      taken = symbols_in - symbols_out - ((hold_open && now < hold_start) ? 1 : 0);
+      hit(CoverRestartNoCredit, s_axis_tvalid && !s_axis_tready && s_axis_tuser && in_open
+          && taken >= 64'(OutDepth));
+
+      // Flush rules
+      if (accept && gap_due) begin
+        string closed_by;
+        if (gap_held) closed_by = "a held start beat";
+        else closed_by = "a beat";
+        if (gap_last) closed_by = {closed_by, " with tlast"};
+        kvr_tb_pkg::check(now - gap_from >= 64'(gap_cycles), $sformatf(
+                          "input beat accepted %0d cycles after %s, expected at least %0d",
+                          now - gap_from,
+                          closed_by,
+                          gap_cycles
+                          ));
+        hit(CoverHeldNextExact, gap_held && now - gap_from == 64'(gap_cycles));
+      end
+
+      half_end = first ? half_now : half_burst;
+      if (hold_open && now >= hold_start) hold_open <= 1'b0;
+      if (held) begin
+        hold_open     <= 1'b1;
+        hold_transfer <= now;
+        hold_start    <= now + 64'(half_burst * SlotCycles);
+        gap_cycles    <= (half_burst + 1 + (s_axis_tlast ? half_now : 0)) * SlotCycles;
+      end else if (accept) begin
+        gap_cycles <= (1 + half_end) * SlotCycles;
+      end
+      if (accept) begin
+        gap_due    <= held || s_axis_tlast;
+        gap_held   <= held;
+        gap_last   <= s_axis_tlast;
+        gap_from   <= now;
+        half_burst <= first ? half_now : half_burst;
+        symbols_in <= symbols_in + 1;
+      end
+      if (m_axis_tvalid && m_axis_tready) symbols_out <= symbols_out + 1;
+      if (s_axil_wvalid && s_axil_wready) write_data_q <= s_axil_wdata[5:0];
+      half_live <= half_now;
     end
   end
 
