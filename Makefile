@@ -135,7 +135,7 @@ equivalence:
 bps-equivalence:
 	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --block bps --build $(BUILD)/bps-equivalence
 	cd $(ROOT)/dv/mutants && $(PYTHON) prove.py --block bps --build $(BUILD)/bps-equivalence \
-	  --control 31 window.eqy --control 27 derot.eqy
+	  --control 31 window.eqy --control 27 derot.eqy --control 36 csr.eqy
 
 # =============================================================================
 # Implementation (outside CI)
