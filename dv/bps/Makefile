@@ -19,6 +19,10 @@ PARAMS_CASES    := worked_example,short_bursts,half_window_limits,full_scale_noi
 
 # One case only: make test CASE=short_bursts [SEED=3 SRC_GAP=20 SINK_STALL=50]
 # More stimulus: make test MODEL_SEEDS=20 runs model seeds 1 to 20
+# Mutant copies: CASES=DIR reuses the finished cases in DIR, and FAIL_FAST=1
+# stops at the first failed run
+CASES           ?=
+FAIL_FAST       ?=
 CASE            ?=
 MODEL_SEEDS     ?=
 SEED            ?=
@@ -50,7 +54,8 @@ VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL
 COVERAGE_FLAGS  := --coverage-line --coverage-user --coverage-expr $(ROOT)/dv/coverage/cov.vlt \
                    $(wildcard $(ROOT)/dv/coverage/kvr_bps_*.sv)
 
-RUN             := $(PYTHON) $(BPS)/tb/kvr_bps_run.py --build $(BUILD) --jobs $(JOBS)
+RUN             := $(PYTHON) $(BPS)/tb/kvr_bps_run.py --build $(BUILD) --jobs $(JOBS) \
+                   $(if $(CASES),--cases $(CASES)) $(if $(FAIL_FAST),--fail-fast)
 RUN_ONE         := $(if $(CASE),--only $(CASE)) $(if $(SEED),--seed $(SEED)) \
                    $(if $(SRC_GAP),--gap $(SRC_GAP)) $(if $(SINK_STALL),--stall $(SINK_STALL)) \
                    $(if $(MODEL_SEEDS),--model-seeds $(MODEL_SEEDS))

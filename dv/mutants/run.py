@@ -75,15 +75,18 @@ def copy_tree(work):
     return src
 
 
-def run_test(test, src, work, limit, make_jobs):
+def run_test(test, src, work, limit, make_jobs, mutant=False):
     """Runs one test of the table on a copy; None means it timed out."""
     kind, name = test.split("/", 1)
     if kind == "unit":
         command = ["make", "-C", str(src / "dv" / "unit" / name), "test", f"BUILD={work / 'build'}",
                    f"JOBS={make_jobs}"]
     elif kind == "bps":
+        # The control makes the cases once and every mutant copy reuses them.
+        # A mutant stops at its first failed run, the control runs them all.
         command = ["make", "-C", str(src / "dv" / "bps"), name, f"BUILD={work / 'build'}",
-                   f"JOBS={make_jobs}", f"BUILD_JOBS={make_jobs}"]
+                   f"JOBS={make_jobs}", f"BUILD_JOBS={make_jobs}",
+                   f"CASES={work.parent / f'cases-{name}'}"] + (["FAIL_FAST=1"] if mutant else [])
     else:
         command = ["make", "-C", str(src / "dv" / "tb"), "test", f"CASE={name}",
                    f"BUILD={work / 'build'}", f"JOBS={make_jobs}"]
@@ -127,7 +130,7 @@ def run_copy(row, build, limit, make_jobs, top):
     if lint.returncode != 0:
         return row, "does not build", lint.stderr[-2000:]
 
-    code, log = run_test(row["test"], src, work, limit, make_jobs)
+    code, log = run_test(row["test"], src, work, limit, make_jobs, mutant=True)
     if code is None:
         return row, "timed out", ""
     if code == 0:
@@ -165,7 +168,10 @@ def main():
     make_jobs = max(1, (os.cpu_count() or 1) // args.jobs)
     use_cache(build)
 
-    # Controls on the unchanged tree, which also fill the object cache
+    # Controls on the unchanged tree, which also fill the object cache and
+    # make the shared cases afresh
+    for cases in build.glob("cases-*"):
+        shutil.rmtree(cases)
     failed = 0
     broken = set()
     tests = sorted({r["test"] for r in rows})

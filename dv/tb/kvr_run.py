@@ -8,8 +8,10 @@ import concurrent.futures
 import dataclasses
 import os
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -78,16 +80,32 @@ class Run:
         return f'{self.label}-s{self.seed}-g{self.gap}-k{self.stall}.log'
 
 
-def generate(run, config, cases, bench=DECODER):
+def generate(run, config, cases, bench=DECODER, reuse=False):
     if run.folder is not None:
         return None
     run.folder = os.path.join(cases, run.label)
-    command = [sys.executable, bench.script, run.name, run.folder,
+
+    # A case folder appears only once it is complete, so builds that share
+    # a case folder (reuse) take a finished case or make their own
+    if os.path.isdir(run.folder):
+        if reuse:
+            return None
+        shutil.rmtree(run.folder)
+    scratch = f'{run.folder}.{os.getpid()}.{threading.get_ident()}'
+    shutil.rmtree(scratch, ignore_errors=True)
+    command = [sys.executable, bench.script, run.name, scratch,
                '--seed', str(run.model_seed)] + bench.options(config)
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
+        shutil.rmtree(scratch, ignore_errors=True)
         script = os.path.basename(bench.script)
         return f'{script} {run.name} failed:\n{result.stderr.strip()}'
+    try:
+        os.rename(scratch, run.folder)
+    except OSError:
+        shutil.rmtree(scratch, ignore_errors=True)
+        if not os.path.isdir(run.folder):
+            return f'case folder {run.folder} not created'
     return None
 
 
@@ -120,7 +138,8 @@ def simulate(run, sim, logs, bench=DECODER):
 
 
 def run_all(runs, args, bench=DECODER):
-    cases = os.path.join(args.build, 'cases', args.config)
+    reuse = bool(getattr(args, 'cases', None))
+    cases = os.path.join(args.cases if reuse else os.path.join(args.build, 'cases'), args.config)
     logs = os.path.join(args.build, 'logs', args.config)
     os.makedirs(cases, exist_ok=True)
     os.makedirs(logs, exist_ok=True)
@@ -129,11 +148,24 @@ def run_all(runs, args, bench=DECODER):
         print(f'0 passed, {len(runs)} failed')
         return 1, []
 
+    # With fail_fast, a mutant copy for example, the first failure ends the
+    # runs that have not started
+    stop = threading.Event()
+
+    def checked(run):
+        if stop.is_set():
+            return False, 0, 0.0, ['not run after an earlier failure'], '', ''
+        result = simulate(run, args.sim, logs, bench)
+        if not result[0] and getattr(args, 'fail_fast', False):
+            stop.set()
+        return result
+
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        errors = list(pool.map(lambda r: generate(r, args.config, cases, bench), runs))
+        errors = list(pool.map(lambda r: generate(r, args.config, cases, bench, reuse), runs))
         ready = [r for r, e in zip(runs, errors) if e is None]
-        results = dict(zip(
-            ready, pool.map(lambda r: simulate(r, args.sim, logs, bench), ready)))
+        if getattr(args, 'fail_fast', False) and len(ready) < len(runs):
+            stop.set()
+        results = dict(zip(ready, pool.map(checked, ready)))
 
     passed = failed = 0
     outputs = []

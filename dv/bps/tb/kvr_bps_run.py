@@ -143,6 +143,8 @@ def main(argv=None):
     parser.add_argument('--stall', type=int)
     parser.add_argument('--model-seeds', type=int, help='run model seeds 1 to this')
     parser.add_argument('--bursts', type=int, default=64)
+    parser.add_argument('--cases', help='shared case folder, whose finished cases are reused')
+    parser.add_argument('--fail-fast', action='store_true', help='stop at the first failed run')
     args = parser.parse_args(argv)
     commands = {'test': command_test, 'smoke': command_smoke, 'perf': command_perf,
                 'accuracy': command_accuracy}
