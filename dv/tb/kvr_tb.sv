@@ -295,6 +295,8 @@ module kvr_tb;
       if (!rst_ni) begin
         decodes.delete();
       end else begin
+        // The netlist has no scheduler to watch, so its decodes stay unlisted
+`ifndef KVR_GATE_NETLIST
         if (u_dut.u_sched.dec_end && decodes.size() != 0) begin
           decodes[$].stop  = kvr_tb_pkg::cycle;
           decodes[$].ended = 1'b1;
@@ -303,6 +305,7 @@ module kvr_tb;
           decodes.push_back('{start: kvr_tb_pkg::cycle, stop: 0, ended: 1'b0,
                               inputs: input_beats, accesses: 0});
         end
+`endif
         if (m_axis_tvalid && !m_axis_tready) output_stalls++;
         if (s_axis_tvalid && s_axis_tready) input_beats++;
       end

@@ -121,7 +121,7 @@ module kvr_bps_tb;
   logic             probe_user;
   logic             probe_last;
 
-`ifdef KVR_BPS_PHASES
+`ifndef KVR_GATE_NETLIST
   assign csr_in_stat = u_dut.u_csr.in_stat_i;
   assign csr_check   = u_dut.u_csr.check_i;
 `else
