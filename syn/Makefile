@@ -27,8 +27,8 @@ ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) NUM_CORES=$(CORES) \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
-.PHONY: synth synth-flat synth-units report pnr pnr-report pnr-drc check-flow bps-synth \
-        bps-pnr bps-pnr-report
+.PHONY: synth synth-flat synth-units report pnr pnr-blocks pnr-top pnr-report pnr-drc check-flow \
+        bps-synth bps-pnr bps-pnr-report bps-pnr-drc
 
 # One flow run at a time, for memory
 .NOTPARALLEL:
@@ -61,20 +61,48 @@ report:
 # Layout
 # =============================================================================
 
-pnr: synth-flat
-	$(PYTHON) $(SYN)/report.py synth --reports $(REPORTS) --zmax $(ZMAX)
-	$(ORFS) finish
-	$(ORFS) run RUN_SCRIPT=$(SYN)/finish.tcl RUN_LOG_NAME_STEM=6_finish_corners
+# Hard blocks of the decoder, each laid out from syn/<block>/config.mk by the
+# flow's BLOCKS rules before the top, which holds them as macros
+PNR_BLOCKS ?= kvr_cnu
+
+ORFS_PNR    = $(ORFS) KVR_BLOCKS="$(PNR_BLOCKS)"
+orfs_block  = $(ORFS) DESIGN_CONFIG=$(SYN)/$(1)/config.mk
+block_dir   = asap7/$(NICKNAME)_$(1)/base
+PNR_RUNS    = $(foreach b,$(PNR_BLOCKS),--run $(b) $(BUILD)/reports/$(call block_dir,$(b)) \
+                $(BUILD)/logs/$(call block_dir,$(b))) --run kvr_top $(REPORTS) $(LOGS)
+
+pnr: pnr-blocks pnr-top
 	$(MAKE) --no-print-directory pnr-report
 
+pnr-blocks: check-flow
+	$(ORFS_PNR) build_macros
+	for b in $(PNR_BLOCKS); do \
+	  $(call orfs_block,$$b) run RUN_SCRIPT=$(SYN)/finish.tcl RUN_LOG_NAME_STEM=6_finish_corners \
+	    || exit 1; \
+	done
+
+pnr-top: check-flow
+	$(ORFS_PNR) synth
+	$(ORFS_PNR) run RUN_SCRIPT=$(SYN)/timing.tcl RUN_LOG_NAME_STEM=1_synth_timing
+	$(PYTHON) $(SYN)/report.py synth --reports $(REPORTS) --blocks $(PNR_BLOCKS)
+	$(ORFS_PNR) finish
+	$(ORFS_PNR) run RUN_SCRIPT=$(SYN)/finish.tcl RUN_LOG_NAME_STEM=6_finish_corners
+
 pnr-report:
-	$(PYTHON) $(SYN)/report.py layout --reports $(REPORTS) --logs $(LOGS)
+	$(PYTHON) $(SYN)/report.py layout $(PNR_RUNS)
 
 # Census of the last detailed-routing DRC report, for example after a run with
-# DETAILED_ROUTE_END_ITERATION=1
+# DETAILED_ROUTE_END_ITERATION=1. DRC_BLOCK=kvr_cnu counts a block instead.
+DRC_BLOCK ?=
+
 pnr-drc: check-flow
-	$(ORFS) run RUN_SCRIPT=$(SYN)/instances.tcl RUN_LOG_NAME_STEM=5_instances
+ifeq ($(DRC_BLOCK),)
+	$(ORFS_PNR) run RUN_SCRIPT=$(SYN)/instances.tcl RUN_LOG_NAME_STEM=5_instances
 	$(PYTHON) $(SYN)/report.py drc --reports $(REPORTS)
+else
+	$(call orfs_block,$(DRC_BLOCK)) run RUN_SCRIPT=$(SYN)/instances.tcl RUN_LOG_NAME_STEM=5_instances
+	$(PYTHON) $(SYN)/report.py drc --reports $(BUILD)/reports/$(call block_dir,$(DRC_BLOCK))
+endif
 
 # =============================================================================
 # Kinvara-BPS synthesis and timing
@@ -109,4 +137,8 @@ bps-pnr: check-flow
 	$(MAKE) --no-print-directory bps-pnr-report
 
 bps-pnr-report:
-	$(PYTHON) $(SYN)/report.py layout --reports $(BPS_REPORTS) --logs $(BPS_LOGS)
+	$(PYTHON) $(SYN)/report.py layout --run kvr_bps_top $(BPS_REPORTS) $(BPS_LOGS)
+
+bps-pnr-drc: check-flow
+	$(ORFS_BPS) run RUN_SCRIPT=$(SYN)/instances.tcl RUN_LOG_NAME_STEM=5_instances
+	$(PYTHON) $(SYN)/report.py drc --reports $(BPS_REPORTS)

@@ -20,10 +20,31 @@ export DESIGN_NICKNAME = kvr_top_z$(ZMAX)
 KVR_LIST_FILES := $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*[+-]/d' $(KVR_RTL)/kvr_top.f)
 KVR_RAM_FILES  := kvr_ram_pkg.sv kvr_ram_macro.sv kvr_ram_tiled.sv kvr_ram_flops.sv
 
-export VERILOG_FILES   = $(addprefix $(KVR_RTL)/,$(sort $(KVR_LIST_FILES) $(KVR_RAM_FILES)))
+# Hard blocks of the layout (KVR_BLOCKS from the Makefile), each laid out
+# first from the config.mk in a folder of its name. Their sources stay out of
+# the top, so synthesis takes the block's library cell for the instance and
+# drops the type parameters that kvr_top passes, which a black box of the
+# RTL module cannot have.
+KVR_FILES_kvr_cnu := kvr_cnu.sv kvr_cnu_lanes.sv kvr_cnu_recode.sv
+KVR_BLOCK_FILES   := $(foreach b,$(KVR_BLOCKS),$(KVR_FILES_$(b)))
+
+ifneq ($(KVR_BLOCKS),)
+export BLOCKS = $(KVR_BLOCKS)
+endif
+
+export VERILOG_FILES   = $(addprefix $(KVR_RTL)/,$(filter-out $(KVR_BLOCK_FILES), \
+                           $(sort $(KVR_LIST_FILES) $(KVR_RAM_FILES))))
 export VERILOG_DEFINES = -D KVR_ZMAX=$(ZMAX) -D KVR_USE_MACROS
 
 KVR_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
               fakeram7_64x25 fakeram_512x8 fakeram7_2048x39
+
+# =============================================================================
+# Floorplan
+# =============================================================================
+
+# A smaller core than the flow's 40% has fewer power-rail vias, which were
+# most of the router's shapes in the flat layout
+export CORE_UTILIZATION ?= 50
 
 include $(KVR_SYN)/flow.mk

@@ -37,9 +37,10 @@ puts $report "nets routed $routed unrouted $unrouted"
 
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup -max hold -min} {
+    set ws  [sta::worst_slack -scene $corner $delay]
     set wns [sta::worst_negative_slack -scene $corner $delay]
     set tns [sta::total_negative_slack -scene $corner $delay]
-    puts $report [format "%s %s wns %.1f tns %.1f" $corner $check $wns $tns]
+    puts $report [format "%s %s ws %.1f wns %.1f tns %.1f" $corner $check $ws $wns $tns]
   }
 }
 

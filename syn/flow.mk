@@ -10,13 +10,24 @@ export VERILOG_INCLUDE_DIRS = $(KVR_RTL)
 export SDC_FILE             = $(KVR_SYN)/constraint.sdc
 
 # =============================================================================
-# Memory macros
+# Memory macros and hard blocks
 # =============================================================================
 
+KVR_MACRO_LIBS  = $(foreach m,$(KVR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+kvr_block_libs  = $(foreach b,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(b)/base/$(b)_$(1).lib)
+
 export ADDITIONAL_LEFS  = $(foreach m,$(KVR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS  = $(foreach m,$(KVR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LIBS  = $(KVR_MACRO_LIBS)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO ?= 2 2
+
+# The flow adds a typical library of each block, but the abstract step writes
+# one library per corner instead, so the list is replaced here. Synthesis
+# reads the WC library of a block, and each corner its own.
+ifneq ($(BLOCKS),)
+override export ADDITIONAL_LIBS = $(KVR_MACRO_LIBS) $(call kvr_block_libs,WC)
+export PDN_TCL = $(KVR_SYN)/pdn_top.tcl
+endif
 
 # =============================================================================
 # Synthesis
@@ -33,8 +44,8 @@ export ADDER_MAP_FILE =
 
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(KVR_MACRO_LIBS) $(call kvr_block_libs,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(KVR_MACRO_LIBS) $(call kvr_block_libs,BC)
 
 # =============================================================================
 # Floorplan and placement

@@ -15,6 +15,9 @@ MACRO_PREFIXES = ("fakeram", "fakeregfile")
 CELL_SUFFIX = "_ASAP7_75t_R"
 CORNERS = ("WC", "BC")
 
+# Hard blocks of a hierarchical layout count as macros
+BLOCKS = set()
+
 # Units of each block in print order, each also holding the modules below it
 # that are no unit. The top comes last.
 UNITS = {
@@ -69,7 +72,7 @@ def statistics(path):
             count, area, name = int(row.group(1)), row.group(2), row.group(3)
             if name == "cells":
                 module["total"] = count
-            elif name.endswith(CELL_SUFFIX) or name.startswith(MACRO_PREFIXES):
+            elif name.endswith(CELL_SUFFIX) or is_macro(name):
                 cell = module["cells"].setdefault(name, [0, 0.0])
                 cell[0] += count
                 cell[1] += float(area)
@@ -88,8 +91,12 @@ def statistics(path):
     return modules
 
 
+def is_macro(name):
+    return name.startswith(MACRO_PREFIXES) or name in BLOCKS
+
+
 def split(cells):
-    macros = {name: cell for name, cell in cells.items() if name.startswith(MACRO_PREFIXES)}
+    macros = {name: cell for name, cell in cells.items() if is_macro(name)}
     standard = [cell for name, cell in cells.items() if name not in macros]
     return (sum(n for n, _ in standard), sum(a for _, a in standard),
             sum(n for n, _ in macros.values()), macros)
@@ -181,7 +188,7 @@ def drc_count(path):
 
 
 NETS = re.compile(r"nets routed (\d+) unrouted (\d+)")
-SLACK = re.compile(r"(\w+) (setup|hold) wns (-?[\d.]+) tns (-?[\d.]+)")
+SLACK = re.compile(r"(\w+) (setup|hold) ws (-?[\d.]+) wns (-?[\d.]+) tns (-?[\d.]+)")
 
 
 def corner_report(path):
@@ -191,7 +198,7 @@ def corner_report(path):
         if match := NETS.fullmatch(line):
             nets = (int(match.group(1)), int(match.group(2)))
         elif match := SLACK.fullmatch(line):
-            slack[match.group(1), match.group(2)] = (float(match.group(3)), float(match.group(4)))
+            slack[match.group(1), match.group(2)] = tuple(map(float, match.group(3, 4, 5)))
         else:
             fail(f"unparsed line in {path}: {line!r}")
     if nets is None:
@@ -251,35 +258,77 @@ def synth_summary(args):
         print(f"  {'flat run':<30}{cells:>16}{area:>12.1f}{macro_count:>8}")
 
 
-def layout_summary(args):
-    route = metrics(args.logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
-    final = metrics(args.logs / "6_report.json", [
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*"
+                     r"Peak memory: (\d+)KB\.")
+
+
+def step_usage(path):
+    usage = None
+    for line in read(path).splitlines():
+        if match := ELAPSED.fullmatch(line.strip()):
+            hours, minutes, seconds, memory = match.groups()
+            usage = (int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds),
+                     int(memory) / 2**20)
+    if usage is None:
+        fail(f"no elapsed time or peak memory in {path}")
+    return usage
+
+
+def layout_row(reports, logs):
+    route = metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    final = metrics(logs / "6_report.json", [
         "finish__design__instance__count__stdcell", "finish__design__instance__area__stdcell",
         "finish__design__instance__count__macros", "finish__design__core__area",
         "finish__timing__setup__ws", "finish__timing__hold__ws"])
-    drc = drc_count(args.reports / "5_route_drc.rpt")
-    (routed, unrouted), slack = corner_report(args.reports / "6_finish_corners.rpt")
+    drc = drc_count(reports / "5_route_drc.rpt")
+    (routed, unrouted), slack = corner_report(reports / "6_finish_corners.rpt")
+    route_time, route_memory = step_usage(logs / "5_2_route.log")
 
     if drc != route["detailedroute__route__drc_errors"]:
         fail(f"{drc} violations in the DRC report, the router counted "
              f"{route['detailedroute__route__drc_errors']}")
     for check in ("setup", "hold"):
-        worst = min(slack[corner, check][0] for corner in CORNERS)
+        worst = min(slack[corner, check][1] for corner in CORNERS)
         flow = min(0.0, final[f"finish__timing__{check}__ws"])
         if abs(worst - flow) > SLACK_TOLERANCE:
             fail(f"worst {check} slack {worst} ps differs from the flow's {flow} ps")
 
-    row("routed nets", routed)
-    row("unrouted nets", unrouted)
-    row("router DRC violations", drc)
-    for corner in CORNERS:
-        for check in ("setup", "hold"):
-            wns, tns = slack[corner, check]
-            row(f"{check} WNS / TNS {corner} (ps)", f"{wns:.1f} / {tns:.1f}")
-    row("standard cells", final["finish__design__instance__count__stdcell"])
-    row("standard cell area (um2)", float(final["finish__design__instance__area__stdcell"]))
-    row("macros", final["finish__design__instance__count__macros"])
-    row("core area (um2)", float(final["finish__design__core__area"]))
+    return {
+        "routed": routed, "unrouted": unrouted, "drc": drc, "slack": slack,
+        "cells": final["finish__design__instance__count__stdcell"],
+        "area": float(final["finish__design__instance__area__stdcell"]),
+        "macros": final["finish__design__instance__count__macros"],
+        "core": float(final["finish__design__core__area"]),
+        "route_time": route_time, "route_memory": route_memory,
+    }
+
+
+# One row per layout, blocks before the top that holds them. Each corner and
+# check gives the worst slack and the total negative slack.
+LAYOUT_COLUMNS = (
+    ("routed", 8), ("unrouted", 9), ("DRC", 6),
+    *((f"{check} {corner} (ps)", 17) for corner in CORNERS for check in ("setup", "hold")),
+    ("cells", 8), ("cell um2", 10), ("macros", 7), ("core um2", 10),
+    ("route min", 10), ("route GB", 9))
+
+
+def layout_summary(args):
+    rows = [(name, layout_row(Path(reports), Path(logs))) for name, reports, logs in args.run]
+    width = max(len("layout"), *(len(name) for name, _ in rows)) + 2
+
+    print(f"{'layout':<{width}}" + "".join(f"{title:>{size}}" for title, size in LAYOUT_COLUMNS))
+    print("-" * (width + sum(size for _, size in LAYOUT_COLUMNS)))
+    for name, row in rows:
+        values = [str(row["routed"]), str(row["unrouted"]), str(row["drc"])]
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                worst, _, tns = row["slack"][corner, check]
+                values.append(f"{worst:+.1f} / {tns:.1f}")
+        values += [str(row["cells"]), f"{row['area']:.1f}", str(row["macros"]),
+                   f"{row['core']:.1f}", f"{row['route_time'] / 60:.1f}",
+                   f"{row['route_memory']:.1f}"]
+        print(f"{name:<{width}}" + "".join(f"{value:>{size}}" for value, (_, size)
+                                            in zip(values, LAYOUT_COLUMNS)))
 
 
 # =============================================================================
@@ -401,15 +450,17 @@ def main():
     synth.add_argument("--units", type=Path)
     synth.add_argument("--top", default="kvr_top", choices=sorted(UNITS))
     synth.add_argument("--zmax", type=int, help="decoder ZMax, for the cells per lane")
+    synth.add_argument("--blocks", nargs="*", default=[], help="hard blocks, counted as macros")
     layout = commands.add_parser("layout")
-    layout.add_argument("--reports", required=True, type=Path)
-    layout.add_argument("--logs", required=True, type=Path)
+    layout.add_argument("--run", required=True, nargs=3, action="append",
+                        metavar=("NAME", "REPORTS", "LOGS"))
     drc = commands.add_parser("drc")
     drc.add_argument("--reports", required=True, type=Path)
     drc.add_argument("--top", default=15, type=int)
     args = parser.parse_args()
 
     if args.command == "synth":
+        BLOCKS.update(args.blocks)
         synth_summary(args)
     elif args.command == "layout":
         layout_summary(args)

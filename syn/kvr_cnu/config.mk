@@ -1,0 +1,49 @@
+# -----------------------------------------------------------------------------
+# config.mk : OpenROAD flow configuration of the kvr_cnu hard block
+# -----------------------------------------------------------------------------
+
+KVR_SYN   := $(abspath $(dir $(DESIGN_CONFIG))/..)
+KVR_ROOT  := $(abspath $(KVR_SYN)/..)
+KVR_RTL   := $(KVR_ROOT)/rtl
+KVR_BLOCK := $(KVR_SYN)/kvr_cnu
+
+export ZMAX ?= 128
+
+# =============================================================================
+# Design
+# =============================================================================
+
+# The flow finds the block's results under the top's nickname
+export DESIGN_NAME     = kvr_cnu
+export DESIGN_NICKNAME = kvr_top_z$(ZMAX)_kvr_cnu
+
+KVR_LIST_FILES := $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*[+-]/d' $(KVR_RTL)/kvr_top.f)
+KVR_RAM_FILES  := kvr_ram_pkg.sv kvr_ram_macro.sv kvr_ram_tiled.sv kvr_ram_flops.sv
+
+# The RTL goes to library rtl, so the name kvr_cnu finds the configuration of
+# kvr_cnu_block.sv, which sets the type parameters of kvr_top
+export VERILOG_FILES    = $(addprefix $(KVR_RTL)/,$(sort $(KVR_LIST_FILES) $(KVR_RAM_FILES))) \
+                          $(KVR_BLOCK)/kvr_cnu_block.sv
+export VERILOG_DEFINES  = -D KVR_ZMAX=$(ZMAX) -D KVR_USE_MACROS
+export SYNTH_SLANG_ARGS = --libmap $(KVR_BLOCK)/kvr_cnu.map
+
+KVR_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+              fakeram7_64x25 fakeram_512x8 fakeram7_2048x39
+
+# =============================================================================
+# Floorplan
+# =============================================================================
+
+export CORE_UTILIZATION ?= 50
+
+# =============================================================================
+# Power and routing
+# =============================================================================
+
+# The block's grid ends on M5, so signals stay below M6, which the top's grid
+# uses over the block
+export PDN_TCL           = $(KVR_SYN)/pdn_block.tcl
+export MIN_ROUTING_LAYER = M2
+export MAX_ROUTING_LAYER = M5
+
+include $(KVR_SYN)/flow.mk
