@@ -637,17 +637,25 @@ Item                                        Reason
 Counter read during an increment            The order is free, and the cases
                                             read the counters only when idle
 CNT_CLEAR against the increments of         Forced only against SYMBOLS and
-PILOTS, the slip counters, FRAMING_ERRORS   BURSTS
-and DROPPED_EVENTS
-STATUS.OVERFLOW set with its clear          Forced only for SLIP and FRAMING
+PILOTS, the slip counters, FRAMING_ERRORS   BURSTS, and proved on
+and DROPPED_EVENTS                          ``kvr_bps_csr`` (section 11.1)
+STATUS.OVERFLOW set with its clear          Forced only for SLIP and FRAMING,
+                                            and proved on ``kvr_bps_csr``
+Cycles of the counters for a held start     Only the totals after draining are
+beat                                        read
 Counter wrap at 2^32                        Needs 2^32 events
-N_max of 7 and 15                           Legal but outside the builds the
-                                            project keeps
-Reset in mid-run in the unit testbenches    Reset under traffic is covered at the
+Reset in mid-run in the unit testbenches    Reset under traffic is run at the
                                             top level (``reset_traffic``)
-Formal proofs other than section 11, and    Not yet run for the block
-layout of the block
+Coverage of the parameter builds            Measured at the default build only
+Gate-level cases on the routed netlist of   Its layout had not finished
+the released RTL
 ==========================================  =====================================
+
+The gate-level checks ran on the routed netlist of the RTL just before the
+registered input ready (``make bps-gate-smoke``: ``worked_example`` and
+``quarter_slips`` bit-exact, ``make bps-gate-xcheck``: every control output
+known for 400 cycles after reset) and on the synthesized netlist of the
+released RTL, and passed each time.
 
 11. Formal proofs
 =================

@@ -93,10 +93,10 @@ ccache and NumPy and runs `make ci`.
 | `make elab`        | Yosys check for latches, loops, undriven and multiply driven nets   |
 | `make test`        | Register header check, model self-tests, unit and top-level tests   |
 | `make formal`      | SymbiYosys proofs of the scoreboard, the edge stream and their link |
-| `make coverage`    | Line and branch coverage by `verilator_coverage` and lcov, and the test plan's cover points |
+| `make coverage`    | Line and branch coverage by `verilator_coverage` and lcov, and the test plan's cover points, then `bps-coverage` |
 | `make mutants`     | The 30 one-line RTL faults of `dv/mutants/mutants.tsv`              |
 | `make params`      | Parameter builds, each with multi-frame bit-exact cases, the weighting and ingest sweeps and the register map |
-| `make ci`          | `lint`, `elab`, `test`, `formal`, `coverage`, `mutants` and `params`, with the unit and top-level tests run in the coverage builds, and the Kinvara-BPS targets `bps-lint`, `bps-elab`, `bps-test` and `bps-mutants`, as run by `.ci/run` |
+| `make ci`          | `lint`, `elab`, `test`, `formal`, `coverage`, `mutants` and `params`, with the unit and top-level tests run in the coverage builds, and the Kinvara-BPS targets `bps-lint`, `bps-elab`, `bps-coverage`, `bps-params`, `bps-formal` and `bps-mutants`, as run by `.ci/run` |
 | `make perf`        | Throughput case, cycles per back-to-back frame                      |
 | `make accuracy`    | Frame error rate against the floating-point model                   |
 | `make equivalence` | eqy and Yosys proofs of the mutants that no test can kill           |
@@ -134,18 +134,28 @@ that machine do not represent an idle one and are not given.
 | `params`                     | 542 s          |
 | Total                        | 5,909 s        |
 
-`.ci/run`, which now also runs the Kinvara-BPS targets, took 1,436 s (24
-minutes) on a clean clone with an empty HOME on the eight-core machine, with
-102 minutes of user and 12 minutes of system time. Equivalence proofs ran
-beside it for its first half. It has not been timed on two cores. Its
-processor time alone gives at least 57 minutes there, against CI's limit of
-120 minutes.
+`.ci/run` with every Kinvara-BPS target took 2,649 s (44 minutes) on a clean
+clone with an empty HOME on the eight-core machine, with 169 minutes of user
+and 14 minutes of system time, while a layout ran beside it on four threads.
+It has not been timed on two cores. Its processor time alone gives at least
+92 minutes there, against the limit of 100 minutes. The mutant runs of
+Kinvara-BPS build each copy anew but share the generated cases, which do not
+depend on the RTL, and a copy stops at its first failed case.
 
 ### Layout setup
 
-`syn/config.mk` sizes the core for 40% utilization at an aspect ratio of 1
-with a 2 um margin, which gives a core of 55,610 square micrometres at ZMax 32.
-The placement density of 0.60 is the platform default. The macro halo is 2 um
+Both blocks take their flow settings from `syn/flow.mk`, and their configs
+(`syn/config.mk`, `syn/kvr_cnu/config.mk` and `syn/bps_config.mk`) give only
+the design, sources, macros and floorplan. `make pnr` lays out `kvr_cnu` as a
+hard block with its own abstract and per-corner timing libraries through the
+flow's `BLOCKS` rules, and then `kvr_top` at ZMax 32 with it as a macro, from
+the same SDC. The block's power grid ends on M5 and its signals route on M2
+to M5, so the top's grid and wires pass over it on M6 and above. The whole
+design did not fit the router's memory as one block (known issues), and the
+hierarchy keeps every cell and wire of it in the layout. Both levels use 50%
+utilization at an aspect ratio of 1 with a 2 um margin. The flat runs used
+40%, which gave a core of 55,610 square micrometres at ZMax 32. The placement
+density of 0.60 is the platform default. The macro halo is 2 um
 instead of the platform's 10 um, because a 10 um ring around each macro would
 block most of the core. Spare macro data columns repeat the data bits rather
 than taking tie cells. The register-file write masks are tied to 1. Driven
@@ -250,8 +260,11 @@ hang.
   and the tie cells remain a suspect. The macro LEF pins sit on M4 tracks after placement, which rules out
   a grid mismatch. The 2 um macro halo, the 0.60 density and the
   `ICGx1` clock-gate cell, which the platform lists as dont-use, are not
-  ruled on by a DRC count. A hierarchical or unit-by-unit layout, which the
-  specification allows past 40,000 cells, has not been tried.
+  ruled on by a DRC count. `make pnr` now builds the layout hierarchically,
+  with `kvr_cnu` (the lanes and the record memories) laid out first as a hard
+  block from `syn/kvr_cnu/config.mk` and `kvr_top` at 50% utilization with it
+  as a macro. Only its elaboration and a dry run of its make rules have run.
+  No stage of the hierarchical layout has been run, so it has no figures.
 - After clock tree synthesis the clock insertion delay is 429 to 780 ps with
   346 ps of skew, and the flow adds 9,360 hold buffers, about 1,800 of them
   on input-port paths, against a minimum input delay of 94 ps.
@@ -295,9 +308,10 @@ hang.
   slot at the end of its frame's final pass (the Kinvara-LDPC Architecture,
   section 6.3), because the interface fixes only the lower bound.
 - The CI time on two cores is an estimate from the processor time of the
-  eight-core run, not a measurement. `coverage` and `mutants` take most of
-  it. The top-level cases run
-  about twice as slowly in the coverage build as in the plain one.
+  eight-core run (at least 92 minutes against a limit of 100), not a
+  measurement, because a two-core run takes longer than the time that was
+  left for it. `coverage` and `mutants` take most of it. The top-level cases
+  run about twice as slowly in the coverage build as in the plain one.
 - No top-level case reaches a counter wrap at 2^32, because the counters
   are read-only and about 10^10 bus cycles would be needed.
 - `test_access_timing` checks the one-cycle bound on host accesses to the
@@ -376,19 +390,35 @@ Review the review findings and the Kinvara-BPS Test Plan the tests.
 ## Build and test
 
 The block's targets are listed below. `make ci` runs `bps-lint`, `bps-elab`,
-`bps-test` and `bps-mutants`.
+`bps-coverage` (which holds every run of `bps-test`), `bps-params`,
+`bps-mutants` and, beside the simulations, `bps-formal`.
 
-| Command             | What it runs                                                        |
-|---------------------|---------------------------------------------------------------------|
-| `make bps-lint`     | Verilator `-Wall` and slang on the default build                    |
-| `make bps-elab`     | Yosys check for latches, loops, undriven and multiply driven nets   |
-| `make bps-test`     | Unit testbenches of the metric and window, model self-tests and the top-level cases |
-| `make bps-params`   | Six parameter builds covering every tested value, each bit-exact on a short case list |
-| `make bps-mutants`  | The 30 one-line RTL faults of `dv/mutants/bps_mutants.tsv`          |
-| `make bps-equivalence` | eqy proofs of the two mutants that no test can kill, and a control on a killed one each |
-| `make bps-perf`     | Cycles per back-to-back 4,096-symbol burst                          |
-| `make bps-accuracy` | Symbol error ratio against the floating-point BPS                   |
-| `make bps-synth`    | Flat synthesis and timing of the default build, and cells per unit  |
+| Command                | What it runs                                                        |
+|------------------------|---------------------------------------------------------------------|
+| `make bps-lint`        | Verilator `-Wall` and slang on the default build                    |
+| `make bps-elab`        | Yosys check for latches, loops, undriven and multiply driven nets   |
+| `make bps-test`        | Unit testbenches of the metric and window, model self-tests and the top-level cases |
+| `make bps-coverage`    | `bps-test` in coverage builds, line and branch figures with a 90% gate, and the test plan's cover points |
+| `make bps-params`      | Six parameter builds that hold every legal value of each build parameter, each bit-exact on a short case list |
+| `make bps-formal`      | k-induction proofs of the symbol flow and of the register block's same-cycle rules, their deliberate test bugs and the register properties under random traffic |
+| `make bps-mutants`     | The one-line RTL faults of `dv/mutants/bps_mutants.tsv`             |
+| `make bps-equivalence` | eqy proofs of the mutants that no test can kill, and a control on a killed one each |
+| `make bps-perf`        | Cycles per back-to-back 4,096-symbol burst                          |
+| `make bps-accuracy`    | Symbol error ratio against the floating-point BPS                   |
+| `make bps-synth`       | Flat synthesis and timing of the default build, and cells per unit  |
+| `make bps-pnr`         | Place and route of the default build from the shared flow settings and SDC |
+| `make bps-gate-smoke`  | A top-level case bit-exact on the routed netlist (after `make bps-pnr`) |
+| `make bps-gate-xcheck` | Control outputs known for 400 cycles after reset, routed netlist started from X in Icarus |
+
+## Release 1.0
+
+Release 1.0 of Kinvara-BPS has every feature of the Kinvara-BPS Interface
+Specification and meets its throughput, accuracy and cell targets. It misses one release criterion of the
+specification, which the known issues list with its best figure. The layout
+of the released RTL has not finished, while the layout of the RTL just before
+the registered input ready met every criterion (every net routed, no router
+DRC violation and no negative setup or hold slack at WC and BC), and both
+gate-level checks passed on that routed netlist.
 
 ## Measured results
 
@@ -398,16 +428,27 @@ The following table lists the targets and the make target that measured each.
 |---------------------------------------------------------------|-----------------|-----------------|---------------------|
 | Cycles per back-to-back 4,096-symbol burst, N = 15, K = 32    | at most 16,460  | 16,444          | `make bps-perf`     |
 | Symbol error ratio at the float model's 1e-2 (22.55 dB Es/N0) | at most 1.100e-2 | 1.020e-2       | `make bps-accuracy` |
-| Standard cells in the default build, macros apart             | at most 30,000  | 27,306          | `make bps-synth`    |
-| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,756 ps       | `make bps-synth`    |
+| Standard cells in the default build, macros apart             | at most 30,000  | 28,072          | `make bps-pnr` (synthesis step) |
+| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,712 ps       | `make bps-pnr` (synthesis step) |
+| Lines and branches of the block's RTL after exclusions        | at least 90%    | 100% and 100%   | `make bps-coverage` |
+| Cover points of the Kinvara-BPS Test Plan hit                 | all             | all             | `make bps-coverage`, `make bps-test` |
+| Flow and register properties proved by k-induction            | all             | 7 of 7 tasks    | `make bps-formal`   |
+| Mutants killed, proved equivalent or waived                   | all             | 42 of 42        | `make bps-mutants`  |
+| Router DRC violations and unrouted nets after routing         | 0 and 0         | 0 and 0 of 28,630 | `make bps-pnr`, RTL before the input hold |
+| Worst setup and hold slack after routing at WC and BC         | at least 0      | +1,392 ps and +1.5 ps | `make bps-pnr`, RTL before the input hold |
+| Top-level cases bit-exact on the routed netlist               | pass            | 2 of 2          | `make bps-gate-smoke`, same layout |
+| Control outputs known for 400 cycles after reset              | pass            | pass            | `make bps-gate-xcheck`, same layout |
 
 The floating-point BPS fails 9.998e-3 of the 262,144 symbols of 64 bursts at
 22.55 dB with a linewidth-symbol-time product of 2e-5, and the RTL fails
-1.020e-2 of them, bit-exact with the fixed-point model. The synthesis has six
-register-file macros (four for the distance history, one each for the symbol
-store and the output FIFO). The hierarchical run of the same build splits the
-cells as the following table shows. It keeps every unit boundary, so its total
-is higher than the flat figure.
+1.020e-2 of them, bit-exact with the fixed-point model. The ratio was measured before the input hold was added, which
+does not change the datapath. The synthesis
+has six register-file macros (four `fakeregfile_128x64` for the distance
+history and two `fakeregfile_64x64` for the symbol store and the output FIFO).
+The registered input ready with its hold added 352 cells to the ingest unit
+(865 to 1,217 in the hierarchical run) and 799 to the flat figure, part of
+which is run-to-run variation of the metric unit with unchanged RTL. The
+hierarchical figures of the other units are of the RTL before that change.
 
 | Unit                | Cells  |
 |---------------------|--------|
@@ -415,43 +456,82 @@ is higher than the flat figure.
 | kvr_bps_derot       |  6,519 |
 | kvr_bps_window      |  5,794 |
 | kvr_bps_csr         |  3,231 |
-| kvr_bps_ingest      |    864 |
+| kvr_bps_ingest      |  1,217 |
 | kvr_bps_egress      |    853 |
 | kvr_bps_track       |    367 |
-| Total, hierarchical | 31,066 |
-| Flat run            | 27,306 |
 
 ## Known issues
 
 Every item below has a line and a reason. None is a known data corruption or
 hang.
 
-- Coverage, formal proofs and a layout of the block have not been run yet.
-  The Kinvara-BPS Architecture names the properties for the proof (every
-  accepted symbol leaves once and in order, no FIFO overflow, the credit
-  count, input progress with the output ready), and the formal build
-  (B = 16, G = 8, MaxHalfWindow = 3) is legal and lint-clean.
-- Mutant row 24 of `dv/mutants/bps_mutants.tsv` survives every test and is
-  waived. It changes the reset value of the derotator's acquisition flag,
-  which the first centre of every burst rewrites before it is read, and the
-  first centre after reset always starts a burst. Rows 16 and 29 survive as
-  well and are proved equivalent by `make bps-equivalence` at B = 16 and
-  MaxHalfWindow = 3. The proof of row 16 leaves the argmin tree's scratch
-  array out of the matching, because the mutant writes an entry of it that no
-  later level reads.
-- `s_axis_tready` has a combinational path from `s_axis_tvalid` and
-  `s_axis_tuser`, because a start mark that arrives while a burst is open
-  must not be accepted before the flush. Every other output is driven from a
-  register.
-- Same-cycle orders on the register block (an EVENT read with a new event, a
-  full event FIFO with a read, a STATUS set with its clear, CNT_CLEAR with an
-  increment, a write whose response falls in the cycle of a first beat) are
-  specified but not forced by the top-level cases, because a script cannot
-  place a register access in a given cycle of the datapath.
-- No case reaches a counter wrap at 2^32, and the builds with MaxHalfWindow 7
-  and 15 are legal but not tested. The case `decision_boundaries` is not run
-  at `b64_g16_w8_d7_n3`, where a window of seven symbols cannot hold the
-  planned phase index against its inputs.
+- The layout of the released RTL, which adds the registered input ready and
+  its hold (352 cells in the ingest unit), had not finished when the release
+  was made. It was in its second detailed-routing pass, after 6,719
+  violations in the first, with +1,289 ps of setup and +3.2 ps of hold slack
+  after global routing. The layout of the RTL just before that change, from
+  the same settings (45% utilization, 0.60 density, 2 um macro halo, four
+  threads), routed all 28,630 nets with no DRC violation in five router
+  passes (5,583, 544, 283, 8 and 0 violations), with +1,392 ps of setup and
+  +1.5 ps of hold slack at the worst corner. Its router took 91 minutes and
+  9.3 GB. Both gate-level checks passed on that routed netlist, and on the
+  synthesized netlist of the released RTL. The hold margin of +1.5 ps is
+  thin, and the flow added 983 hold buffers in that run and 1,564 in the
+  release run.
+- The gate-level smoke build replaces the sequential cells of the netlist by
+  the simple models of `dv/gate/asap7_seq_cells.v`, because Verilator passes
+  data through two of the library's flop models on one clock edge, and fails
+  when a sequential cell has no such model. The Icarus check uses the
+  library models.
+- The proofs of `make bps-formal` hold at one build (B = 16, G = 8,
+  MaxHalfWindow = 3). The input bound is proved there as 3 cycles. The same
+  properties run as assertions in every simulator build of the block, where
+  the bound is taken as 2C - 1 cycles, because a held start beat issues C
+  cycles after the last flush slot and the ready rises C cycles later. That
+  bound is checked in simulation only for C above 2. Two cut points free the
+  window's estimate and the derotator's products in the flow proof, which can
+  only add behaviours. The flow proof and the register proof name internal
+  signals of the units in their helper invariants.
+- The register proof on `kvr_bps_csr` takes every input of the unit as free,
+  so the cycles in which the ingest reports a held beat (SYMBOLS and
+  FRAMING_ERRORS at its transfer, BURSTS at its start) are checked by no timed
+  access, only by the counter totals at the end of the cases. The proof
+  accepts a STATUS or EVENT_FILL read from before or after the events of its
+  cycle, which is looser than the specification, and it covers no reset after
+  the first cycle.
+- The top-level cases force the same-cycle orders of an EVENT read with a new
+  event (empty, partly filled and full FIFO), a STATUS bit set with its clear,
+  CNT_CLEAR with the SYMBOLS and BURSTS increments, and a register write whose
+  response falls in the cycle of a first beat, of a held first beat and
+  between a held beat's transfer and its start. Except for the first-beat
+  orders they find the cycle of the event through the ports of `kvr_bps_csr`.
+  CNT_CLEAR with the other counters, STATUS.OVERFLOW with its clear and an
+  IRQ_ENABLE change with a STATUS change are proved on the unit by
+  `make bps-formal` but not forced at the top level.
+- A start mark that arrives in an open burst while every credit is taken
+  waits at the port until a credit returns, because the ready is computed a
+  cycle ahead without the mark. The flush of the open burst starts only then.
+  Nothing is lost, and `restart_credit` runs the case.
+- Mutant rows 24 and 38 of `dv/mutants/bps_mutants.tsv` survive every test
+  and are waived. Row 24 changes the reset value of the derotator's
+  acquisition flag, which the first centre of every burst rewrites before it
+  is read. Row 38 changes the reset value of the held beat's `tlast`, which is
+  written in the cycle the hold is filled and read only while it issues. Rows
+  16, 29 and 37 survive as well and are proved equivalent by
+  `make bps-equivalence`. The proof of row 16 leaves the argmin tree's
+  scratch array out of the matching, because the mutant writes an entry of it
+  that no later level reads. Rows 32 to 43 were drawn after the input hold
+  was added, rows 38 to 43 with `draw.py --changed` on the lines of that
+  change.
+- The expression point of the output FIFO's skid load with read data and a
+  full skid register is never hit, and it appears unreachable, because a read
+  is issued only while at most one output register is taken.
+- Coverage is measured at the default build and in the unit builds. The other
+  parameter builds run their short case lists bit-exact but are not measured.
+- At `b64_g16_w8_d7_n3` the case `decision_boundaries` lands products exactly
+  on the boundary at 0 only. The other boundaries are met there by products
+  near them.
+- No case reaches a counter wrap at 2^32.
 - The output decisions are taken from the full-precision derotation, so a
   LEVEL field can differ from the level of the rounded output symbol within
   half a unit of a decision boundary. Deciding the rounded point gave a symbol
