@@ -466,10 +466,10 @@ Every item below has a line and a reason. None is a known data corruption or
 hang.
 
 - The layout of the released RTL, which adds the registered input ready and
-  its hold (352 cells in the ingest unit), had not finished when the release
-  was made. It was in its second detailed-routing pass, after 6,719
-  violations in the first, with +1,289 ps of setup and +3.2 ps of hold slack
-  after global routing. The layout of the RTL just before that change, from
+  its hold (352 cells in the ingest unit), has not finished. Its run stopped
+  at 80% of the second detailed-routing pass with 1,994 violations, after
+  6,719 in the first pass, and it had +1,289 ps of setup and +3.2 ps of hold
+  slack after global routing. It is the release criterion that is missed. The layout of the RTL just before that change, from
   the same settings (45% utilization, 0.60 density, 2 um macro halo, four
   threads), routed all 28,630 nets with no DRC violation in five router
   passes (5,583, 544, 283, 8 and 0 violations), with +1,392 ps of setup and
