@@ -441,8 +441,8 @@ The following table lists the targets and the make target that measured each.
 
 The floating-point BPS fails 9.998e-3 of the 262,144 symbols of 64 bursts at
 22.55 dB with a linewidth-symbol-time product of 2e-5, and the RTL fails
-1.020e-2 of them, bit-exact with the fixed-point model. The ratio was measured before the input hold was added, which
-does not change the datapath. The synthesis
+1.020e-2 of them, bit-exact with the fixed-point model. The ratio was measured again on the released RTL, with the
+same result. The synthesis
 has six register-file macros (four `fakeregfile_128x64` for the distance
 history and two `fakeregfile_64x64` for the symbol store and the output FIFO).
 The registered input ready with its hold added 352 cells to the ingest unit
