@@ -5,10 +5,10 @@
 """Draws RTL lines with shuf and picks one fault per line.
 
 Run once per block; later draws only append rows (--add, with --control and
---datapath counts, and --changed to draw on the lines that a change touched). New ids continue from the largest id in the table. The
-table of each block sits beside this script (mutants.tsv for the decoder,
-bps_mutants.tsv for Kinvara-BPS): id, unit, file, line, old text, new text,
-test.
+--datapath counts, and --changed to draw on the lines that a change touched).
+New ids continue from the largest id in the table. The table of each block
+sits beside this script (mutants.tsv for the decoder, bps_mutants.tsv for
+Kinvara-BPS): id, unit, file, line, old text, new text, test.
 """
 
 import argparse
@@ -148,10 +148,10 @@ def main():
     next_id = max((int(row[0]) for row in rows), default=0) + 1
     taken = {(row[2], int(row[3])) for row in rows}
 
+    changed = changed_lines(args.changed) if args.changed else None
     for prefixes, count in ((control, args.control), (datapath, args.datapath)):
         pool = [entry for entry in candidates(prefixes) if entry[:2] not in taken]
-        if args.changed:
-            changed = changed_lines(args.changed)
+        if changed is not None:
             pool = [entry for entry in pool if entry[:2] in changed]
         keys = [f"{name}:{number}" for name, number, _ in pool]
         picked = shuf(keys, count, args.seed + next_id)

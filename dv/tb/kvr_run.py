@@ -138,7 +138,9 @@ def simulate(run, sim, logs, bench=DECODER):
 
 
 def run_all(runs, args, bench=DECODER):
+    # Only the Kinvara-BPS runner has these options
     reuse = bool(getattr(args, 'cases', None))
+    fail_fast = getattr(args, 'fail_fast', False)
     cases = os.path.join(args.cases if reuse else os.path.join(args.build, 'cases'), args.config)
     logs = os.path.join(args.build, 'logs', args.config)
     os.makedirs(cases, exist_ok=True)
@@ -156,14 +158,14 @@ def run_all(runs, args, bench=DECODER):
         if stop.is_set():
             return False, 0, 0.0, ['not run after an earlier failure'], '', ''
         result = simulate(run, args.sim, logs, bench)
-        if not result[0] and getattr(args, 'fail_fast', False):
+        if not result[0] and fail_fast:
             stop.set()
         return result
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         errors = list(pool.map(lambda r: generate(r, args.config, cases, bench, reuse), runs))
         ready = [r for r, e in zip(runs, errors) if e is None]
-        if getattr(args, 'fail_fast', False) and len(ready) < len(runs):
+        if fail_fast and len(ready) < len(runs):
             stop.set()
         results = dict(zip(ready, pool.map(checked, ready)))
 
