@@ -74,9 +74,18 @@ PNR_RUNS    = $(foreach b,$(PNR_BLOCKS),--run $(b) $(BUILD)/reports/$(call block
 pnr: pnr-blocks pnr-top
 	$(MAKE) --no-print-directory pnr-report
 
+# The typical library name of each block is linked to its WC library. The
+# flow's abstract rule names a typical library that the abstract step never
+# writes when corners are set, so make would otherwise rerun the abstract, and
+# the top's synthesis after it, each time the top needs the block's LEF.
 pnr-blocks: check-flow
 	$(ORFS_PNR) build_macros
 	for b in $(PNR_BLOCKS); do \
+	  dir=$(BUILD)/results/$(call block_dir,$$b); \
+	  for file in $$b.lef $${b}_WC.lib; do \
+	    test -s $$dir/$$file || { echo "pnr-blocks: $$file missing in $$dir"; exit 1; }; \
+	  done; \
+	  ln -sf $${b}_WC.lib $$dir/$${b}_typ.lib; \
 	  $(call orfs_block,$$b) run RUN_SCRIPT=$(SYN)/finish.tcl RUN_LOG_NAME_STEM=6_finish_corners \
 	    || exit 1; \
 	done

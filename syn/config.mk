@@ -43,8 +43,9 @@ KVR_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 # Floorplan
 # =============================================================================
 
-# A smaller core than the flow's 40% has fewer power-rail vias, which were
-# most of the router's shapes in the flat layout
-export CORE_UTILIZATION ?= 50
+# The kvr_cnu block counts as used area, so 60% gives a core of about
+# 53,000 square micrometres, near the flat layout's 55,610 at 40%, with fewer
+# power-rail vias in the top's rows
+export CORE_UTILIZATION ?= 60
 
 include $(KVR_SYN)/flow.mk
