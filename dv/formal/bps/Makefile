@@ -8,7 +8,9 @@ BUILD ?= $(ROOT)/build/bps-formal
 # file:task pairs, each task a k-induction proof or a cover run
 PROOFS := kvr_bps_csr_fv:prove kvr_bps_csr_fv:cover \
   kvr_bps_flow_fv:p1 kvr_bps_flow_fv:p2 kvr_bps_flow_fv:p3 kvr_bps_flow_fv:p4 \
-  kvr_bps_flow_fv:cover
+  kvr_bps_flow_fv:cover kvr_bps_flow_fv:c4_p1 kvr_bps_flow_fv:c4_p2 \
+  kvr_bps_flow_fv:c4_p3 kvr_bps_flow_fv:c4_p4 kvr_bps_flow_fv:c4_cover \
+  kvr_bps_flow_skid_fv:prove kvr_bps_flow_skid_fv:cover
 
 .PHONY: formal flow-bugs csr-bugs csr-sim clean
 

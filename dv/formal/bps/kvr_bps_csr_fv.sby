@@ -13,8 +13,13 @@
 # ties the flag to the response one cycle later, so every check that depends on
 # it is judged in that later cycle.
 #
+# Reset is forced in the first cycle and free in every later one. sby maps the
+# asynchronous reset of the unit and the harness with async2sync, so a reset
+# is seen in the cycle in which it is asserted. The counters are free in the
+# induction step, which is where the wrap at 2^32 is reached.
+#
 # The cover task reaches every same-cycle meeting of the register rules within
-# eight cycles.
+# eight cycles, and a reset with a request in flight.
 
 [tasks]
 prove

@@ -5,9 +5,9 @@
 module kvr_bps_csr_fv_core
   import kvr_bps_pkg::*;
 #(
-    localparam int unsigned CheckCount = 12,
+    localparam int unsigned CheckCount = 16,
     localparam int unsigned InvCount   = 9,
-    localparam int unsigned CoverCount = 12
+    localparam int unsigned CoverCount = 13
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -298,7 +298,8 @@ module kvr_bps_csr_fv_core
   // ===========================================================================
 
   // One cycle of the specification: the write served in the cycle comes
-  // first, then the events of the cycle and the read, whose order is free.
+  // first, then the read and the events. Only a counter read and an EVENT
+  // read of an empty FIFO may see the events of their cycle.
   kvr_bps_regs_t          live_q;
   kvr_bps_regs_t          live_d;
   kvr_bps_regs_t          burst_q;
@@ -464,8 +465,9 @@ module kvr_bps_csr_fv_core
   // Expected responses
   // ===========================================================================
 
-  // Registers that events change may be read before or after the events of
-  // the cycle, so each read has two accepted values.
+  // A counter read may return the value before or after the increments of
+  // its cycle. Every other read returns the state after the write of its
+  // cycle and before its events.
   logic [31:0] read_before;
   logic [31:0] read_after;
   logic [31:0] expect_before_q;
@@ -488,16 +490,10 @@ module kvr_bps_csr_fv_core
         read_before[30:16] = live_d.seed_y;
       end
       WordJump: read_before[JumpWidth-1:0] = live_d.jump;
-      WordStatus: begin
-        read_before[StatusBits-1:0] = status_w;
-        read_after[StatusBits-1:0]  = status_d;
-      end
+      WordStatus: read_before[StatusBits-1:0] = status_w;
       WordIrqEnable: read_before[StatusBits-1:0] = enable_d;
       WordEvent: read_before = taken_valid ? event_word(taken) : '0;
-      WordFill: begin
-        read_before[FillWidth-1:0] = fill_q;
-        read_after[FillWidth-1:0]  = fill_d;
-      end
+      WordFill: read_before[FillWidth-1:0] = fill_q;
       default: begin
         if (read_word >= WordFirstCnt && read_word <= WordLastCnt) begin
           read_before = clear ? '0 : count_q[3'(read_word-WordFirstCnt)];
@@ -505,8 +501,7 @@ module kvr_bps_csr_fv_core
         end
       end
     endcase
-    if (!(read_word == WordStatus || read_word == WordFill
-          || (read_word >= WordFirstCnt && read_word <= WordLastCnt))) begin
+    if (!(read_word >= WordFirstCnt && read_word <= WordLastCnt)) begin
       read_after = read_before;
     end
   end
@@ -599,6 +594,70 @@ module kvr_bps_csr_fv_core
     end
   end
 
+  // Reset state. The unit resets asynchronously, so these hold in every
+  // cycle with rst_ni low, including the cycle of the assertion.
+  logic resets_clear;
+
+  always_comb begin
+    resets_clear = u_csr.status_q == '0 && u_csr.irq_enable_q == '0 && u_csr.ev_fill_q == '0;
+    for (int i = 0; i < Counters; i++) begin
+      if (u_csr.counters_q[i] != '0) begin
+        resets_clear = 1'b0;
+      end
+    end
+  end
+
+  assign check_o[12] = rst_ni || !(axil_rsp.awready || axil_rsp.wready || axil_rsp.arready
+      || axil_rsp.bvalid || axil_rsp.rvalid || irq);
+  assign check_o[13] = rst_ni || (regs == ResetRegs && resets_clear);
+
+  // Release. The readies are low in the cycle of the release and rise after
+  // the first edge with rst_ni high.
+  logic [1:0] run_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_cycles_q <= '0;
+    end else if (run_cycles_q != 2'd2) begin
+      run_cycles_q <= run_cycles_q + 2'd1;
+    end
+  end
+
+  assign check_o[14] = !rst_ni
+      || (run_cycles_q == 2'd0 && !(axil_rsp.awready || axil_rsp.wready || axil_rsp.arready
+                                    || axil_rsp.bvalid || axil_rsp.rvalid))
+      || (run_cycles_q == 2'd1 && axil_rsp.awready && axil_rsp.wready && axil_rsp.arready)
+      || run_cycles_q == 2'd2;
+
+  // Counter wrap at 2^32. The sum is taken from the unit's own counter and
+  // increment, so the rule holds from any state and a bounded run from a free
+  // start can reach it.
+  logic [CounterWidth:0] wrap_sum     [Counters];
+  logic [Counters-1:0]   wrap_q;
+  count_t                wrap_value_q [Counters];
+
+  always_comb begin
+    for (int i = 0; i < Counters; i++) begin
+      wrap_sum[i] = {1'b0, u_csr.counters_q[i]} + (CounterWidth + 1)'(u_csr.count_step[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Counters; i++) begin
+      wrap_q[i]       <= rst_ni && !u_csr.cnt_clear && wrap_sum[i][CounterWidth];
+      wrap_value_q[i] <= wrap_sum[i][CounterWidth-1:0];
+    end
+  end
+
+  always_comb begin
+    check_o[15] = 1'b1;
+    for (int i = 0; i < Counters; i++) begin
+      if (wrap_q[i] && u_csr.counters_q[i] != wrap_value_q[i]) begin
+        check_o[15] = 1'b0;
+      end
+    end
+  end
+
   // ===========================================================================
   // Helper invariants
   // ===========================================================================
@@ -627,8 +686,8 @@ module kvr_bps_csr_fv_core
   logic                  busy_q;
   logic                  run_write_q;
   logic                  run_write_qq;
-  logic [CoverCount-1:0] cover_d;
-  logic [CoverCount-1:0] cover_q;
+  logic [CoverCount-2:0] cover_d;
+  logic [CoverCount-2:0] cover_q;
 
   // EVENT read with a new event into an empty, a partly filled and a full
   // FIFO, and both slips of a pilot with room for one
@@ -671,7 +730,16 @@ module kvr_bps_csr_fv_core
     end
   end
 
-  assign cover_o = cover_q;
+  // Reset while a request is held or a response is valid. It is not
+  // registered, because the reset clears cover_q.
+  logic in_flight_q;
+
+  always_ff @(posedge clk_i) begin
+    in_flight_q <= aw_count_q != '0 || w_count_q != '0 || ar_count_q != '0
+        || axil_rsp.bvalid || axil_rsp.rvalid;
+  end
+
+  assign cover_o = {!rst_ni && in_flight_q, cover_q};
 
   // ===========================================================================
   // Concurrent form for simulation
@@ -705,6 +773,14 @@ module kvr_bps_csr_fv_core
   assert property (disable iff (!rst_ni) env_ok_o |-> check_o[10]);
   a_events :
   assert property (disable iff (!rst_ni) env_ok_o |-> check_o[11]);
+  a_reset_outputs :
+  assert property (check_o[12]);
+  a_reset_values :
+  assert property (check_o[13]);
+  a_reset_release :
+  assert property (check_o[14]);
+  a_counter_wrap :
+  assert property (disable iff (!rst_ni) check_o[15]);
 `endif
 
 endmodule

@@ -6,7 +6,8 @@ module kvr_bps_csr_fv_tb
   import kvr_bps_pkg::*;
 ;
 
-  localparam int unsigned Cycles = 200000;
+  localparam int unsigned Cycles     = 200000;
+  localparam int unsigned ResetPause = 2000;
 
   logic clk;
   logic rst_ni;
@@ -18,11 +19,13 @@ module kvr_bps_csr_fv_tb
   kvr_bps_in_stat_t  in_stat;
   kvr_bps_check_t    check;
   logic              env_ok;
-  logic [11:0]       checks;
+  logic [15:0]       checks;
   logic [ 8:0]       inv;
-  logic [11:0]       cover_points;
-  int unsigned       cover_count [12];
+  logic [12:0]       cover_points;
+  int unsigned       cover_count [13];
   int unsigned       errors;
+  int unsigned       resets;
+  logic              running;
 
   // The served flags are the only choice that meets the environment rule, so
   // the run takes them from the unit. The unit answers an EVENT read of an
@@ -128,9 +131,17 @@ module kvr_bps_csr_fv_tb
       for (int i = 0; i < 12; i++) begin
         cover_count[i] <= cover_count[i] + 32'(cover_points[i]);
       end
+    end else if (checks[14:12] != '1) begin
+      $error("reset check %b", checks[14:12]);
+      errors <= errors + 1;
+    end
+    if (running) begin
+      cover_count[12] <= cover_count[12] + 32'(cover_points[12]);
     end
   end
 
+  // The reset falls between clock edges and rises after a falling edge, as an
+  // asynchronous assertion with a synchronous release
   initial begin
     req       = '0;
     in_stat   = '0;
@@ -138,14 +149,29 @@ module kvr_bps_csr_fv_tb
     slip_rate = 20;
     read_rate = 40;
     errors    = 0;
-    rst_ni    = 1'b0;
-    for (int i = 0; i < 12; i++) begin
+    resets    = 0;
+    running   = 1'b0;
+    rst_ni    = 1'b1;
+    for (int i = 0; i < 13; i++) begin
       cover_count[i] = 0;
     end
+    #1 rst_ni = 1'b0;
     repeat (3) @(negedge clk);
-    rst_ni = 1'b1;
-    repeat (Cycles) @(negedge clk);
-    for (int i = 0; i < 12; i++) begin
+    rst_ni  = 1'b1;
+    running = 1'b1;
+
+    // Random traffic with a reset now and then
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+      if ($urandom_range(ResetPause - 1) == 0) begin
+        #2 rst_ni = 1'b0;
+        resets++;
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+        rst_ni = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < 13; i++) begin
       $display("cover %0d: %0d", i, cover_count[i]);
       if (cover_count[i] == 0) begin
         $display("cover point %0d never hit", i);
@@ -155,7 +181,7 @@ module kvr_bps_csr_fv_tb
     if (errors != 0) begin
       $fatal(1, "kvr_bps_csr_fv_tb: %0d errors", errors);
     end
-    $display("kvr_bps_csr_fv_tb: pass, %0d cycles", Cycles);
+    $display("kvr_bps_csr_fv_tb: pass, %0d cycles, %0d resets", Cycles, resets);
     $finish;
   end
 

@@ -3,16 +3,16 @@
 // -----------------------------------------------------------------------------
 
 `ifndef KVR_BPS_CSR_FV_CHECKS
-`define KVR_BPS_CSR_FV_CHECKS 12'hFFF
+`define KVR_BPS_CSR_FV_CHECKS 16'hFFFF
 `endif
 
 module kvr_bps_csr_fv_top (
     input wire clk
 );
 
-  localparam integer CheckCount = 12;
+  localparam integer CheckCount = 16;
   localparam integer InvCount = 9;
-  localparam integer CoverCount = 12;
+  localparam integer CoverCount = 13;
   localparam [CheckCount-1:0] Checks = `KVR_BPS_CSR_FV_CHECKS;
 
   (* anyseq *) wire [ 7:0] awaddr;
@@ -29,16 +29,26 @@ module kvr_bps_csr_fv_top (
   (* anyseq *) wire        write_served;
   (* anyseq *) wire        read_served;
   (* anyseq *) wire        read_first;
+  (* anyseq *) wire        reset_request;
 
   wire                  env_ok;
   wire [CheckCount-1:0] checks;
   wire [  InvCount-1:0] inv;
   wire [CoverCount-1:0] cover_points;
 
-  // Reset during the first cycle only
-  reg                   in_reset = 1'b1;
+  // Reset in the first cycle and in any later one
+  reg                   started = 1'b0;
+  wire                  in_reset;
 
-  always @(posedge clk) in_reset <= 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  // A free start drops the first reset, so that a bounded run begins in any
+  // state. Only properties that hold from every state are checked that way.
+`ifdef KVR_BPS_CSR_FV_FREE_START
+  assign in_reset = reset_request;
+`else
+  assign in_reset = !started || reset_request;
+`endif
 
   kvr_bps_csr_fv_core u_core (
       .clk_i         (clk),
@@ -62,6 +72,8 @@ module kvr_bps_csr_fv_top (
   always @(posedge clk) begin
     if (!in_reset) begin
       assume (env_ok);
+    end
+    if (started && !in_reset) begin
       if (Checks[0]) a_read_data : assert (checks[0]);
       if (Checks[1]) a_read_resp : assert (checks[1]);
       if (Checks[2]) a_write_resp : assert (checks[2]);
@@ -74,6 +86,12 @@ module kvr_bps_csr_fv_top (
       if (Checks[9]) a_status : assert (checks[9]);
       if (Checks[10]) a_counters : assert (checks[10]);
       if (Checks[11]) a_events : assert (checks[11]);
+      if (Checks[15]) a_counter_wrap : assert (checks[15]);
+    end
+    if (started) begin
+      if (Checks[12]) a_reset_outputs : assert (checks[12]);
+      if (Checks[13]) a_reset_values : assert (checks[13]);
+      if (Checks[14]) a_reset_release : assert (checks[14]);
     end
   end
 
@@ -83,7 +101,7 @@ module kvr_bps_csr_fv_top (
   generate
     for (index = 0; index < InvCount; index = index + 1) begin : g_inv
       always @(posedge clk) begin
-        if (!in_reset && Checks == {CheckCount{1'b1}}) begin
+        if (started && !in_reset && Checks == {CheckCount{1'b1}}) begin
           assert (inv[index]);
         end
       end
@@ -108,6 +126,9 @@ module kvr_bps_csr_fv_top (
       c_irq_rise : cover (cover_points[9]);
       c_irq_fall : cover (cover_points[10]);
       c_read_increment : cover (cover_points[11]);
+    end
+    if (started) begin
+      c_reset_in_flight : cover (cover_points[12]);
     end
   end
 

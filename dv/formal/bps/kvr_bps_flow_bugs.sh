@@ -6,6 +6,8 @@
 # Usage: kvr_bps_flow_bugs.sh BUILD [RTL]
 # Each row of kvr_bps_flow_bugs.tsv is applied to its own copy of the RTL. A
 # bug that does not apply, or whose task passes or errors, counts as a failure.
+# A task named proof:task runs from proof.sby, any other from
+# kvr_bps_flow_fv.sby.
 
 set -u
 
@@ -17,11 +19,13 @@ missed=0
 
 while IFS=$'\t' read -r name file expr task; do
   case "$name" in ''|'#'*) continue ;; esac
+  proof=kvr_bps_flow_fv
+  case "$task" in *:*) proof=${task%%:*}; task=${task#*:} ;; esac
   work=$build/bugs/$name
   rm -rf "$work"
   mkdir -p "$work/rtl"
   cp "$rtl"/*.sv "$rtl"/*.svh "$work/rtl/"
-  cp "$here/kvr_bps_flow_fv_core.sv" "$here/kvr_bps_flow_fv_top.v" "$work/"
+  cp "$here"/kvr_bps_flow_*.sv "$here"/kvr_bps_flow_*.v "$work/"
 
   # Apply the bug and make sure it changed the copy
   sed -i "$expr" "$work/rtl/$file"
@@ -31,8 +35,8 @@ while IFS=$'\t' read -r name file expr task; do
     continue
   fi
 
-  sed "s|^\.\./\.\./\.\./rtl/|rtl/|" "$here/kvr_bps_flow_fv.sby" > "$work/kvr_bps_flow_fv.sby"
-  (cd "$work" && sby -f -d run kvr_bps_flow_fv.sby "$task" > run.log 2>&1)
+  sed "s|^\.\./\.\./\.\./rtl/|rtl/|" "$here/$proof.sby" > "$work/$proof.sby"
+  (cd "$work" && sby -f -d run "$proof.sby" "$task" > run.log 2>&1)
   if grep -q 'DONE (FAIL' "$work/run.log"; then
     echo "$name: $task fails as expected"
     caught=$((caught + 1))

@@ -6,9 +6,9 @@ module kvr_bps_flow_checks
   import kvr_bps_pkg::*;
 #(
     parameter kvr_bps_cfg_t Cfg         = KvrBpsDefaultCfg,
-    // Proved at C = 2 with the bound of 3. A held start beat issues C cycles
-    // after the last flush slot and the ready rises C cycles later, so other
-    // builds take 2C - 1.
+    // Proved at C = 2 and C = 4 with the bounds of 3 and 7. A held start beat
+    // issues C cycles after the last flush slot and the ready rises C cycles
+    // later, so every build takes 2C - 1.
     parameter int unsigned  AcceptBound = 2 * slot_cycles(Cfg) - 1,
     localparam int unsigned EntryWidth  = 4 * Cfg.SampleWidth + 4 * LevelWidth
         + 2 * turn_w(Cfg) + 6

@@ -7,7 +7,7 @@ module kvr_bps_flow_fv_core
 #(
     localparam int unsigned CheckCount = 4,
     localparam int unsigned InvCount   = 18,
-    localparam int unsigned CoverCount = 4
+    localparam int unsigned CoverCount = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,6 +37,9 @@ module kvr_bps_flow_fv_core
   localparam kvr_bps_cfg_t Cfg = KvrBpsDefaultCfg;
 
   localparam int unsigned Depth       = out_depth(Cfg);
+  localparam int unsigned StoreDepth  = store_depth(Cfg);
+  localparam int unsigned StoreWidth  = $clog2(StoreDepth);
+  localparam int unsigned FifoWidth   = $clog2(Depth);
   localparam int unsigned SampleWidth = Cfg.SampleWidth;
   localparam int unsigned CountWidth  = 8;
   localparam int unsigned HalfMax     = Cfg.MaxHalfWindow;
@@ -361,13 +364,12 @@ module kvr_bps_flow_fv_core
   // Helper invariants
   // ===========================================================================
 
-  // Pointer widths below hold for the store and FIFO of 16 entries
-  logic [4:0] store_fill;
-  logic [1:0] derot_pipe;
-  count_t     unissued;
-  count_t     half;
-  count_t     lead;
-  count_t     flush_left;
+  logic [StoreWidth:0] store_fill;
+  logic [         1:0] derot_pipe;
+  count_t              unissued;
+  count_t              half;
+  count_t              lead;
+  count_t              flush_left;
 
   assign store_fill = u_top.u_derot.write_ptr_q - u_top.u_derot.read_ptr_q;
   assign derot_pipe = 2'(u_top.u_derot.valid_q[0]) + 2'(u_top.u_derot.valid_q[1])
@@ -393,6 +395,13 @@ module kvr_bps_flow_fv_core
                  && u_top.u_window.tail_ctl_q.emit)
       + count_t'(u_top.u_window.est_valid_q) + count_t'(u_top.u_track.valid_q);
 
+  // FIFO pointers wrap at Depth, which need not be a power of two
+  count_t fifo_span;
+
+  assign fifo_span = (u_top.u_egress.wr_ptr_q >= u_top.u_egress.rd_ptr_q)
+      ? count_t'(u_top.u_egress.wr_ptr_q) - count_t'(u_top.u_egress.rd_ptr_q)
+      : count_t'(u_top.u_egress.wr_ptr_q) + count_t'(Depth) - count_t'(u_top.u_egress.rd_ptr_q);
+
   // Symbols of the open burst whose emitting slot is still to come
   always_comb begin
     unique case (u_top.u_ingest.state_q)
@@ -416,24 +425,28 @@ module kvr_bps_flow_fv_core
       && (hold == '0 || (u_top.u_ingest.state_q != IngestOpen && credits != '0));
   assign inv_o[6] = u_top.u_ingest.state_q != IngestFlush
       || (flush_left >= 1 && flush_left <= half && lead + flush_left >= half + 1);
-  assign inv_o[7] = count_t'(u_top.u_egress.count_q)
-      == count_t'(4'(u_top.u_egress.wr_ptr_q - u_top.u_egress.rd_ptr_q))
+  assign inv_o[7] = count_t'(u_top.u_egress.wr_ptr_q) < count_t'(Depth)
+      && count_t'(u_top.u_egress.rd_ptr_q) < count_t'(Depth)
+      && count_t'(u_top.u_egress.count_q) == fifo_span
       + (u_top.u_egress.count_q == Depth ? count_t'(Depth) : '0);
   assign inv_o[8] = u_top.u_egress.skid_valid_q ? u_top.u_egress.head_valid_q
       && !u_top.u_egress.rd_valid_q : 1'b1;
   assign inv_o[9] = check_o[2];
 
   // Place of the watched symbol and its beat
-  logic [3:0] store_addr;
-  logic [3:0] fifo_addr;
-  count_t     regs_ahead;
-  count_t     ahead;
-  logic       fifo_ok;
+  logic [StoreWidth-1:0] store_addr;
+  logic [ FifoWidth-1:0] fifo_addr;
+  count_t                fifo_offset;
+  count_t                regs_ahead;
+  count_t                ahead;
+  logic                  fifo_ok;
 
-  assign store_addr = 4'(u_top.u_derot.read_ptr_q) + 4'(read_ahead_q);
-  assign regs_ahead = count_t'(u_top.u_egress.head_valid_q) + count_t'(u_top.u_egress.skid_valid_q)
+  assign store_addr  = StoreWidth'(u_top.u_derot.read_ptr_q) + StoreWidth'(read_ahead_q);
+  assign regs_ahead  = count_t'(u_top.u_egress.head_valid_q) + count_t'(u_top.u_egress.skid_valid_q)
       + count_t'(u_top.u_egress.rd_valid_q);
-  assign fifo_addr  = 4'(u_top.u_egress.rd_ptr_q) + 4'(out_ahead_q - regs_ahead);
+  assign fifo_offset = count_t'(u_top.u_egress.rd_ptr_q) + out_ahead_q - regs_ahead;
+  assign fifo_addr   = FifoWidth'(fifo_offset >= count_t'(Depth) ? fifo_offset - count_t'(Depth)
+      : fifo_offset);
 
   always_comb begin
     ahead = out_ahead_q;
@@ -476,5 +489,6 @@ module kvr_bps_flow_fv_core
   assign cover_o[1] = u_top.u_ingest.credits_q == '0;
   assign cover_o[2] = watch_write && out_ahead_q >= 2;
   assign cover_o[3] = wait_q == count_t'(AcceptBound - 1);
+  assign cover_o[4] = u_top.u_egress.rd_valid_q && !u_top.u_egress.head_free;
 
 endmodule

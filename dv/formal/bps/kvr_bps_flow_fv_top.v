@@ -24,7 +24,7 @@ module kvr_bps_flow_fv_top (
 
   wire [ 3:0] check;
   wire [17:0] inv;
-  wire [ 3:0] cover_points;
+  wire [ 4:0] cover_points;
 
   // Reset during the first cycle only
   reg  in_reset = 1'b1;
@@ -94,6 +94,7 @@ module kvr_bps_flow_fv_top (
       cover (cover_points[1]);
       cover (cover_points[2]);
       cover (cover_points[3]);
+      cover (cover_points[4]);
     end
   end
 
