@@ -17,7 +17,8 @@ section 4) was reviewed in the same way against the requirements and the
 architecture alone, and findings DR-1 to DR-7 come from that second review.
 The registered input ready with its hold register (the Kinvara-BPS
 Architecture, sections 3.4 and 3.5) had a third review of the same kind, which
-gave findings IR-1 to IR-3.
+gave findings IR-1 to IR-3. Finding VF-1 comes from top-level cases written
+from the Interface Specification alone against the released RTL.
 Every fix is part of the Kinvara-BPS Architecture and the Kinvara-BPS Interface
 Specification.
 
@@ -117,4 +118,13 @@ IR-3   low       The FIFO depth formula gave 41      The formula counts the pipe
                  against the 40 of the text.         cycles. The FIFO and the credit
                                                      count take their size from one
                                                      function.
+VF-1   low       N = 2, default build. A start       The RTL was kept, because its       ``held_counts``,
+                 beat is held at cycle 1736. A       ingest registers the counter        ``clear_orders``
+                 SYMBOLS read served at cycle 1737   strobes and no port feeds a
+                 returns 4, not 5, and BURSTS is     counter in its own cycle.
+                 one cycle late in the same way.     Sections 6.4 and 10 now give the
+                 The specification counted a held    cycle in which an access is served
+                 beat "when it is transferred"       and count every input beat in the
+                 and gave no cycle in which an       cycle after its transfer.
+                 access is served.
 =====  ========  ==================================  ==================================  =====================

@@ -415,9 +415,11 @@ FRAMING_ERRORS    every framing error of section 8
 DROPPED_EVENTS    every event that found the event FIFO full
 ================  ============================================================
 
-A start beat that is held while a burst is open (section 5.1) is counted in
-SYMBOLS and FRAMING_ERRORS when it is transferred and in BURSTS when its burst
-starts, N slots later.
+The input counters count a beat in the cycle after its transfer. SYMBOLS and
+FRAMING_ERRORS count it there, and BURSTS counts a burst in the cycle after it
+starts. A start beat that is held while a burst is open (section 5.1) is
+therefore counted in SYMBOLS and FRAMING_ERRORS in the cycle after its
+transfer and in BURSTS in the cycle after its burst starts, N slots later.
 
 6.5 Access rules
 ----------------
@@ -509,8 +511,10 @@ release the input stream should start with the first beat of a burst.
 =======================
 
 The following table gives the outcome wherever two requests meet on one
-address or resource. Where the order is free, either outcome can be seen and a
-testbench must accept both.
+address or resource. An AXI4-Lite access is served in the cycle before its
+response is valid. A read returns the state of that cycle, and a write
+changes the state from the next cycle on. Where the order is free, either
+outcome can be seen and a testbench must accept both.
 
 ===============  ============================  ==============================
 Resource         Requests                      Outcome

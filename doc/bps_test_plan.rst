@@ -118,9 +118,12 @@ Command                                     Action
                                             event, then check the response
 ==========================================  ===================================
 
-The kinds of event are ``in`` (an input beat accepted at the port) and the
-strobes ``symbol``, ``burst``, ``framing``, ``slip`` and ``pilot`` on the ports
-of the ``u_csr`` instance, which the testbench reads by hierarchical reference.
+The kinds of event are ``in`` (an input beat accepted at the port), ``held``
+and ``start`` (the cycle after a start beat accepted in an open burst, and the
+cycle after the start of a burst, which the specification gives as the cycles
+of their counts), and the strobes ``symbol``, ``burst``, ``framing``, ``slip``
+and ``pilot`` on the ports of the ``u_csr`` instance, which the testbench reads
+by hierarchical reference. ``held`` and ``start`` are taken at the ports.
 A register access acts at the clock edge that raises its response, and a
 strobe at the edge after its cycle, so the two meet when the response rises in
 the cycle after the strobe. A first input beat uses the registers of its own
@@ -184,6 +187,13 @@ Held start beat spacing          After a start beat accepted in an open burst,
 Burst end spacing                After a beat with tlast, the next input beat is
                                  accepted no earlier than (N + 1) C cycles
                                  later, with N the half-window of the burst
+Interrupt level                  ``irq_o`` equals the OR of every STATUS bit
+                                 with its IRQ_ENABLE bit in every cycle out of
+                                 reset, from the port writes and the ``u_csr``
+                                 strobes, each change seen in the cycle after
+                                 the edge at which it acts, a set winning over
+                                 a write of 1. The netlist build has no
+                                 strobes and skips it.
 ===============================  ==============================================
 
 The spacing checks follow N from the HALF_WINDOW writes seen at the port. A
@@ -255,10 +265,13 @@ Case                      Content and checks                                  Co
                           symbols.
 ``decision_boundaries``   Four bursts of corners at +pi/16 with points whose  Section 5.6
                           products land on and within 256 of every decision
-                          boundary, each Q in X and Y. The generator
-                          requires, per burst, 12 products exactly on a
-                          boundary and 40 beats on which a slicer of the
-                          rounded point decides otherwise.
+                          boundary, each Q in X and Y. Every burst aims one
+                          point exactly at each boundary of XI, XQ, YI and
+                          YQ. The generator requires, per burst, 12
+                          products exactly on a boundary and 40 beats on
+                          which a slicer of the rounded point decides
+                          otherwise, and over the case a product exactly on
+                          each of the seven boundaries of XI, XQ, YI and YQ.
 ``xy_phase``              X-to-Y phases of 0.6, -1.1 and 2.4 rad at 30 dB     BR-3
 ``short_bursts``          Back-to-back bursts of 1, N, N + 1 and 2N + 2       BR-4, section 5.1
                           symbols at N of 2, 15 and 1
@@ -330,6 +343,25 @@ Case                      Content and checks                                  Co
                           long enough to take every credit, at N of 1, 2
                           and N_max. Outputs, counters and STATUS after the
                           release.
+``held_counts``           BURSTS, SYMBOLS and FRAMING_ERRORS read at offsets  Sections 6.4, 10,
+                          -3 to +3 from the counts of a held start beat       VF-1
+                          (N of 2, and with tlast at N C of at least 4), of
+                          a start beat after tlast and of a beat without
+                          start mark. A counter may change only in the
+                          cycle after the event where the specification
+                          counts it.
+``clear_orders``          CNT_CLEAR at offsets -3 to +3 from a PILOTS         Sections 6.4, 10
+                          increment, an X slip, a Y slip, a dropped event
+                          and the framing error of a held start beat.
+                          PILOTS, SLIPS_X, SLIPS_Y, DROPPED_EVENTS,
+                          FRAMING_ERRORS and SYMBOLS after the clear,
+                          EVENT_FILL, STATUS, BURSTS.
+``status_orders``         Write of 1 to STATUS.OVERFLOW at offsets -3 to +3   Sections 7, 10
+                          from a dropped event, and IRQ_ENABLE writes that
+                          enable SLIP, OVERFLOW or FRAMING or disable SLIP
+                          at offsets -3 to +3 from the set of that bit.
+                          STATUS, IRQ_ENABLE, DROPPED_EVENTS, EVENT_FILL,
+                          ``irq_o``.
 ``reset_traffic``         Reset with beats in flight and with the output      Section 9
                           held, register and counter values after reset,
                           a stream beat, a write and a read from the release
@@ -350,13 +382,17 @@ and 64, G of 4, 8 and 16, W of 8, 9 and 10, D of 5, 6 and 7, N_max of 3, 7, 15
 and 31), and every window sum width from 8 to 13 bits.
 
 A window of 7 symbols at B = 64 cannot hold the phase index against many of
-the boundary points of ``decision_boundaries``. Wherever a point moves the
-phase index, the generator gives it a new target of the same kind (exactly on
-a boundary, deciding otherwise on the rounded point, or neither) near another
-boundary, taking the one of six candidates whose distance drops least within
-two test phases. At ``b64_g16_w8_d7_n3`` every product exactly on a boundary
-then lies on the boundary at 0, so the other six boundaries are met there only
-by products next to them.
+the boundary points of ``decision_boundaries``. Wherever a point that is not
+exactly on a boundary moves the phase index, the generator gives it a new
+target of the same kind (deciding otherwise on the rounded point, or not) near
+another boundary, taking the one of six candidates whose distance drops least
+within two test phases. A point exactly on a boundary keeps its boundary.
+Instead, the corners of its window are turned to the nearest phase index
+within B/16 of +pi/16 at which an exact point exists and the window holds the
+estimate. At W = 8 each boundary has a single exact point per phase index, and
+at ``b64_g16_w8_d7_n3`` most exact points are therefore derotated one phase
+index off +pi/16.
+
 The following table lists the builds, named b<B>_g<G>_w<W>_d<D>_n<N_max>.
 
 ======================  =====  ==============================================
@@ -398,49 +434,62 @@ target adds them over the whole case set and fails when one is never hit. The
 same-cycle points take the cycles of an access and of a CSR strobe as in
 section 2.2.
 
-=====================  ========================================================
-Cover point            Event
-=====================  ========================================================
-``in_back_to_back``    Input beats accepted exactly C cycles apart
-``in_stalled``         Input beat waiting with ``s_axis_tready`` low
-``in_both_marks``      Input beat with both the start mark and tlast
-``out_stalled``        Output beat waiting with ``m_axis_tready`` low
-``out_back_to_back``   Output beats in consecutive cycles
-``out_start``          Output beat with START
-``out_pilot``          Output beat with PILOT
-``out_slip_x``         Output beat with SLIP_X
-``out_slip_y``         Output beat with SLIP_Y
-``out_slip_both``      SLIP_X and SLIP_Y on one beat
-``out_jump_x``         Output beat with JUMP_X
-``out_jump_y``         Output beat with JUMP_Y
-``out_last``           Output beat with tlast
-``read_error``         Read response SLVERR
-``write_error``        Write response SLVERR
-``write_with_read``    AW accepted with AR valid in the same cycle
-``irq_rise``           ``irq_o`` rising
-``reset_out_valid``    Reset asserted with an output beat valid
-``in_from_release``    Input beat accepted at edge 2
-``aw_from_release``    Write address accepted at edge 2
-``ar_from_release``    Read address accepted at edge 2
-``in_restart``         Start mark accepted while a burst is open
-``in_restart_twice``   The same, right after another start mark
-``ready_probe_open``   Input ready probed while high in an open burst
-``same_event_read``    EVENT read in the cycle of a slip event
-``same_full_read``     The same with the event FIFO full
-``same_status_clear``  Write of 1 to a STATUS bit in the cycle of its set
-``same_count_clear``   CNT_CLEAR in the cycle of a SYMBOLS or BURSTS increment
-``same_write_start``   Run-time write response valid in the cycle of a first
-                       beat
-``next_write_start``   The same one cycle after the first beat
-``same_write_held``    Run-time write response valid in the transfer cycle of
-                       a held start beat
-``write_during_hold``  Run-time write response valid after the transfer of a
-                       held start beat and no later than its start
-``restart_no_credit``  Start mark waiting in an open burst while the accepted
-                       symbols that have not left take every credit
-``held_next_exact``    Input beat accepted exactly at the bound of the held
-                       start beat spacing check
-=====================  ========================================================
+=======================  ======================================================
+Cover point              Event
+=======================  ======================================================
+``in_back_to_back``      Input beats accepted exactly C cycles apart
+``in_stalled``           Input beat waiting with ``s_axis_tready`` low
+``in_both_marks``        Input beat with both the start mark and tlast
+``out_stalled``          Output beat waiting with ``m_axis_tready`` low
+``out_back_to_back``     Output beats in consecutive cycles
+``out_start``            Output beat with START
+``out_pilot``            Output beat with PILOT
+``out_slip_x``           Output beat with SLIP_X
+``out_slip_y``           Output beat with SLIP_Y
+``out_slip_both``        SLIP_X and SLIP_Y on one beat
+``out_jump_x``           Output beat with JUMP_X
+``out_jump_y``           Output beat with JUMP_Y
+``out_last``             Output beat with tlast
+``read_error``           Read response SLVERR
+``write_error``          Write response SLVERR
+``write_with_read``      AW accepted with AR valid in the same cycle
+``irq_rise``             ``irq_o`` rising
+``reset_out_valid``      Reset asserted with an output beat valid
+``in_from_release``      Input beat accepted at edge 2
+``aw_from_release``      Write address accepted at edge 2
+``ar_from_release``      Read address accepted at edge 2
+``in_restart``           Start mark accepted while a burst is open
+``in_restart_twice``     The same, right after another start mark
+``ready_probe_open``     Input ready probed while high in an open burst
+``same_event_read``      EVENT read in the cycle of a slip event
+``same_full_read``       The same with the event FIFO full
+``same_status_clear``    Write of 1 to a STATUS bit in the cycle of its set
+``same_count_clear``     CNT_CLEAR in the cycle of a SYMBOLS or BURSTS increment
+``same_write_start``     Run-time write response valid in the cycle of a first
+                         beat
+``next_write_start``     The same one cycle after the first beat
+``same_write_held``      Run-time write response valid in the transfer cycle of
+                         a held start beat
+``write_during_hold``    Run-time write response valid after the transfer of a
+                         held start beat and no later than its start
+``restart_no_credit``    Start mark waiting in an open burst while the accepted
+                         symbols that have not left take every credit
+``held_next_exact``      Input beat accepted exactly at the bound of the held
+                         start beat spacing check
+``same_held_read``       Read of SYMBOLS or FRAMING_ERRORS served in the cycle
+                         in which a held start beat is counted
+``same_start_read``      Read of BURSTS served in the cycle in which a held
+                         burst is counted
+``same_clear_pilot``     CNT_CLEAR in the cycle of a PILOTS increment
+``same_clear_slip_x``    CNT_CLEAR in the cycle of an X slip
+``same_clear_slip_y``    CNT_CLEAR in the cycle of a Y slip
+``same_clear_framing``   CNT_CLEAR in the cycle of a framing error
+``same_clear_dropped``   CNT_CLEAR in the cycle of a dropped event
+``same_overflow_clear``  Write of 1 to STATUS.OVERFLOW in the cycle of a dropped
+                         event
+``same_enable_set``      IRQ_ENABLE write in the cycle in which a STATUS bit is
+                         set
+=======================  ======================================================
 
 Coverage builds add cover points of their own. The files ``kvr_bps_*cover.sv``
 in ``dv/coverage`` bind them into ``kvr_bps_top`` and into the units, where
@@ -621,10 +670,10 @@ File                       Lines                   Branches
 Total                      599 of 599 (616/682)    561 of 561 (569/667)
 =========================  ======================  ======================
 
-The expression point ``(skid_valid_q==1 && rd_valid_q==1)`` of the skid load
-in ``kvr_bps_egress.sv`` was never hit. A read is issued only while at most
-one output register is taken, so read data never meets a full skid register.
-Expression points do not count in the figures.
+The expression points ``(skid_valid_q==1 && rd_valid_q==1) => 1`` of the next
+skid valid and ``(rd_valid_q==1 && skid_valid_q==1) => 1`` of the skid load in
+``kvr_bps_egress.sv`` are never hit. Section 11.3 proves them unreachable.
+``cov_bps_output_skid`` is hit. Expression points do not count in the figures.
 
 10. Not tested
 ==============
@@ -634,16 +683,8 @@ The following table lists what the cases leave out and why.
 ==========================================  =====================================
 Item                                        Reason
 ==========================================  =====================================
-Counter read during an increment            The order is free, and the cases
-                                            read the counters only when idle
-CNT_CLEAR against the increments of         Forced only against SYMBOLS and
-PILOTS, the slip counters, FRAMING_ERRORS   BURSTS, and proved on
-and DROPPED_EVENTS                          ``kvr_bps_csr`` (section 11.1)
-STATUS.OVERFLOW set with its clear          Forced only for SLIP and FRAMING,
-                                            and proved on ``kvr_bps_csr``
-Cycles of the counters for a held start     Only the totals after draining are
-beat                                        read
-Counter wrap at 2^32                        Needs 2^32 events
+Counter wrap at 2^32                        Needs 2^32 events. Proved on
+                                            ``kvr_bps_csr`` (section 11.1)
 Reset in mid-run in the unit testbenches    Reset under traffic is run at the
                                             top level (``reset_traffic``)
 Coverage of the parameter builds            Measured at the default build only
@@ -664,41 +705,51 @@ released RTL, and passed each time.
 ----------------------------------
 
 ``dv/formal/bps/kvr_bps_csr_fv.sby`` proves the same-cycle register rules of
-the Kinvara-BPS Interface Specification, sections 5.1, 7 and 10, on
+the Kinvara-BPS Interface Specification, sections 5.1, 6.4, 7, 9 and 10, on
 ``kvr_bps_csr`` alone in the default build (E = 8). The cycle in which a slip
 or a count reaches the CSR is not visible at the top ports, so these orders are
 proved on the unit rather than forced at the top level. Every input is free
 except for two assumptions: the master keeps the AXI4-Lite rule that a valid
 stays with its payload until it is taken, and a slip comes only with its
 pilot. ``in_stat_i`` is left entirely free, so ``busy`` may rise and fall in
-any cycle. Reset is applied in the first cycle only.
+any cycle. Reset is applied in the first cycle and is free in every later
+cycle. It is asynchronous and active low as in the unit, and sby maps it with
+``async2sync``, so a reset takes effect in the cycle in which it is asserted.
 
 The harness contains a reference model of the registers written from the
 specification. It keeps the run-time registers, IRQ_ENABLE, a sticky STATUS,
 the seven counters and an event queue of E entries with the oldest event first,
 and it predicts every read data word, every response code, ``irq_o`` and
-``regs_o``. A write or read is taken as served in the cycle before its response
-turns valid. In that cycle the model applies the write first and then the
-events and the read. A read of STATUS, EVENT_FILL or a counter may return the
-value before or after the events of its cycle. An EVENT read of an empty queue
-in the cycle of a new event may return the event or VALID 0, and the model
-follows the order that the unit chose. An event is kept only while the queue
-holds fewer than E events at the start of the cycle, so a read in the same
-cycle does not make room for it. While ``busy`` is low, ``regs_o`` must equal the
-registers of the model. While it is high, ``regs_o`` must hold the registers of
-the model in the last cycle before it rose, which is the cycle in which the
-ingest unit transferred the first beat whose values are held.
+``regs_o``. A reset returns the model to the reset values of section 6 and
+drops every held request. A write or read is served in the cycle before its
+response turns valid. In that cycle the model applies the write first and then
+the read and the events. Section 10 frees the order only for a counter read
+and an EVENT read, so a counter read may return the value before or after the
+increments of its cycle, and every other read, STATUS and EVENT_FILL included,
+returns the state after the write and before the events of its cycle. An EVENT
+read of an empty queue in the cycle of a new event may return the event or
+VALID 0, and the model follows the order that the unit chose. An event is kept
+only while the queue holds fewer than E events at the start of the cycle, so a
+read in the same cycle does not make room for it. While ``busy`` is low,
+``regs_o`` must equal the registers of the model. While it is high, ``regs_o``
+must hold the registers of the model in the last cycle before it rose, which
+is the cycle in which the ingest unit transferred the first beat whose values
+are held.
 
 The following table lists the properties. All of them are proved together by
 k-induction of depth 3 with nine helper invariants, which tie the model to the
-registers, the event FIFO pointers and the held requests of the unit. The last
-column names the deliberate test bug that shows each property failing.
+registers, the event FIFO pointers and the held requests of the unit. The
+counters are free in the induction step, which is where the wrap at 2^32 is
+reached. The last column names the deliberate test bug that shows each
+property failing.
 
 ===================  ==========================================  ======  ========================
 Property             Rule                                        Result  Deliberate test bug
 ===================  ==========================================  ======  ========================
 ``a_read_data``      Read data equals the model, within the      Proved  ``read_data_empty``,
-                     freedom of section 10                               ``read_data_duplicate``
+                     freedom of section 10                               ``read_data_duplicate``,
+                                                                         ``status_read_after``,
+                                                                         ``fill_read_after``
 ``a_read_resp``      SLVERR exactly for unmapped reads           Proved  ``read_resp``
 ``a_write_resp``     SLVERR exactly for unmapped writes          Proved  ``write_resp``
 ``a_write_request``  No write response without a write           Proved  ``write_request``
@@ -717,6 +768,15 @@ Property             Rule                                        Result  Deliber
                      over an increment                                   ``dropped_once``
 ``a_events``         Event FIFO equals the model, X before Y,    Proved  ``read_makes_room``,
                      a read does not make room                           ``y_before_x``
+``a_reset_outputs``  While ``rst_ni`` is low, the readies,       Proved  ``ready_sync_reset``
+                     ``bvalid``, ``rvalid`` and ``irq_o`` are 0
+``a_reset_values``   While ``rst_ni`` is low, ``regs_o``,        Proved  ``live_sync_reset``
+                     STATUS, IRQ_ENABLE, EVENT_FILL and the
+                     counters hold their reset values
+``a_reset_release``  The readies are 0 in the cycle of the       Proved  ``ready_stuck_low``
+                     release and 1 after edge 1
+``a_counter_wrap``   A counter that passes 2^32 - 1 wraps to     Proved  ``counter_saturates``
+                     the low 32 bits of its sum
 ===================  ==========================================  ======  ========================
 
 The cover task reaches each meeting of the rules: an EVENT read with a new
@@ -724,18 +784,25 @@ event into an empty, a partly filled and a full FIFO, both slips of a pilot
 with room for one, a W1C of a STATUS bit in the cycle of its set, CNT_CLEAR in
 the cycle of an increment, a write and a read of one register taken in one
 cycle, a write response valid in the cycle of a first beat and one cycle
-later, the rise and the fall of ``irq_o``, and a counter read during an
-increment.
+later, the rise and the fall of ``irq_o``, a counter read during an
+increment, and a reset asserted while a request is held or a response is
+valid. A run from reset cannot reach a counter wrap, so no cover point shows
+one.
 
 ``make -C dv/formal/bps csr-bugs`` applies each deliberate test bug of
-``kvr_bps_csr_fv_bugs.tsv`` with one sed script to a copy of the RTL and runs a bounded check of 12 cycles with only the named property and without the
-helper invariants. A row passes when exactly that property fails. The test bugs
-are never applied to the product.
+``kvr_bps_csr_fv_bugs.tsv`` with one sed script to a copy of the RTL and runs
+a bounded check of 12 cycles with only the named property and without the
+helper invariants. A row passes when exactly that property fails.
+``a_counter_wrap`` is checked instead from a free start, which drops the first
+reset, with a bound of 4 cycles, because no bounded run from reset reaches a
+counter of 2^32 - 1. That check is first run on the product RTL and must pass.
+The test bugs are never applied to the product.
 
 The core also states the properties as concurrent assertions. The testbench
 ``kvr_bps_csr_fv_tb`` (``make -C dv/formal/bps csr-sim``) runs them in
 Verilator for 200,000 cycles of random traffic with the served flags taken
-from the unit. It fails
+from the unit. About once in 2,000 cycles it asserts reset between two clock
+edges for one to three cycles and releases it after a falling edge. It fails
 on any failed check and when a cover point of the cover task is never hit.
 
 The following table gives the figures of the last runs on one core.
@@ -743,23 +810,29 @@ The following table gives the figures of the last runs on one core.
 ==========================================  ==================================
 Run                                         Result
 ==========================================  ==================================
-``kvr_bps_csr_fv:prove``                    Pass, 163 s
+``kvr_bps_csr_fv:prove``                    Pass, 100 s
 ``kvr_bps_csr_fv:cover``                    Pass, every point by step 7,
-                                            89 s
-``kvr_bps_csr_fv_bugs.sh``                  17 of 17 test bugs caught by
-                                            their property, 286 s in all
-``kvr_bps_csr_fv_tb``                       Pass, every cover point hit
+                                            91 s
+``kvr_bps_csr_fv_bugs.sh``                  23 of 23 test bugs caught by
+                                            their property, 333 s in all
+``kvr_bps_csr_fv_tb``                       Pass, every cover point hit,
+                                            109 resets
 ==========================================  ==================================
 
-The proof does not cover a reset after the first cycle or a unit that holds
-more than two requests per channel.
+The proof does not cover a unit that holds more than two requests per channel.
+The counter wrap is reached only in the induction step and from the free start
+of its test bug, never from reset. ``a_counter_wrap`` checks the arithmetic of
+the wrap with the unit's own increment and clear, and ``a_counters`` checks
+those.
 
 11.2 Symbol flow of kvr_bps_top
 -------------------------------
 
 ``dv/formal/bps/kvr_bps_flow_fv.sby`` proves four properties of the whole
-``kvr_bps_top`` at B = 16, G = 8 and N_max = 3, where C = 2 and the output
-FIFO, the credit count and the symbol store all hold 16 entries. Every input
+``kvr_bps_top`` at two builds. Tasks ``p1`` to ``p4`` use B = 16, G = 8 and
+N_max = 3 (C = 2, output FIFO and credit count of 16 entries), and tasks
+``c4_p1`` to ``c4_p4`` use B = 32, G = 8 and N_max = 3 (C = 4, 12 entries).
+The symbol store holds 16 entries in both builds. Every input
 is free and no assumption is made, so the AXI4-Lite master may write any
 register in any cycle and the stream source may change or drop a beat before
 it is taken. Reset is applied in the first cycle only. The harness counts the
@@ -775,22 +848,27 @@ invariants. The last column names the deliberate test bug of
 ID    Property                                Depth  Result  Deliberate test bug
 ====  ======================================  =====  ======  ==========================
 P1    A watched symbol is the first symbol    12     Proved  ``p1_store_read_address``,
-      on the slot bus after its transfer,                    the store read at the
-      its store read returns it, and it                      write pointer
+      on the slot bus after its transfer,                    ``c4_p1_store_read_address``,
+      its store read returns it, and it                      the store read at the
+                                                             write pointer
       leaves once, as the output beat that
       follows exactly the symbols accepted
       before it, with the data, user bits
       and ``tlast`` that the FIFO received
       for it
 P2    No output FIFO write while the FIFO     12     Proved  ``p2_fifo_shallow``, a
-      holds its depth in entries                             FIFO of 4 entries
+      holds its depth in entries                             FIFO of 4 entries,
+                                                             ``c4_p2_fifo_shallow``,
+                                                             a FIFO of 3 entries
 P3    Credits + symbols in flight + held      12     Proved  ``p3_credit_while_held``,
-      beats + a credit on its way back =                     a credit for every cycle
-      16, plus 1 while a start beat waits                    with a valid head
-      in the hold register
+      beats + a credit on its way back =                     ``c4_p3_credit_while_held``,
+      the FIFO depth, plus 1 while a start                   a credit for every cycle
+      beat waits in the hold register                        with a valid head
 P4    A beat presented while the output is    12     Proved  ``p4_ready_all_credits``,
       ready and no flush runs is never kept                  ready only with every
-      waiting for 3 cycles in a row                          credit back
+      waiting for 2C - 1 cycles in a row                     credit back,
+      (3 at C = 2, 7 at C = 4)                               ``c4_p4_ready_late``, the
+                                                             ready one cycle late
 ====  ======================================  =====  ======  ==========================
 
 The watched symbol of P1 is the first accepted beat at which a free input
@@ -804,8 +882,8 @@ burst and a start beat transferred in an open burst ends that burst, and each
 end starts a flush that runs until a slot with the last flag appears on the
 slot bus. A held start beat with ``tlast`` is therefore followed by two
 flushes. These ends are seen at the ports and on the slot bus only. The cover
-task reaches two waiting cycles, and the same proof with a bound of 2 fails
-from reset, so the bound of P4 is exact.
+tasks reach 2C - 2 waiting cycles, and the same proof with a bound of 2C - 2
+fails from reset at both builds, so the bound of P4 is exact.
 
 The helper invariants state the following:
 
@@ -824,7 +902,8 @@ The helper invariants state the following:
   credit, so it issues in the first slot after the flush.
 - The port-side burst and flush counts of P4 match the burst state, the last
   flush slot and the held beat's ``tlast``.
-- The FIFO count matches its pointers, a full skid register has a full head
+- The FIFO count matches its pointers, which wrap at the FIFO depth, a full
+  skid register has a full head
   and no read in flight, and the credit equation of P3 holds, which the other
   three proofs use.
 - The watched symbol sits in the hold register, on the slot bus or at its
@@ -845,7 +924,7 @@ remain as written.
 
 ``make -C dv/formal/bps flow-bugs`` (also run at the end of ``formal``)
 applies each deliberate test bug with one sed expression to a copy of the RTL
-in the build folder and runs a bounded check of 32 cycles with the named
+in the build folder and runs a bounded check of 48 cycles with the named
 property alone. A row passes when the check fails. The test bugs are never
 applied to the product.
 
@@ -858,26 +937,36 @@ the testbench build, every case of ``make -C dv/bps test`` passed at
 ``p3_credit_while_held`` applied, ``a_flow_credits`` stopped ``short_bursts``
 and ``random_traffic``.
 
-The following table gives the figures of the last runs on one core each.
+The following table gives the figures of the last runs on one core each,
+on a machine that a layout run kept busy.
 
-===========================  ==========================================
-Run                          Result
-===========================  ==========================================
-``kvr_bps_flow_fv:p1``       Pass, 18 s
-``kvr_bps_flow_fv:p2``       Pass, 36 s
-``kvr_bps_flow_fv:p3``       Pass, 21 s
-``kvr_bps_flow_fv:p4``       Pass, 18 s
-``kvr_bps_flow_fv:cover``    Pass, every point by cycle 34, 25 s
-``kvr_bps_flow_bugs.sh``     4 of 4 test bugs caught, by cycles 17, 31,
-                             23 and 7, 34 s in all
-===========================  ==========================================
+======================================  ==========================================
+Run                                     Result
+======================================  ==========================================
+``kvr_bps_flow_fv:p1`` to ``p4``        Pass, 14, 20, 10 and 23 s
+``kvr_bps_flow_fv:cover``               Pass, every point by cycle 34, 23 s
+``kvr_bps_flow_fv:c4_p1`` to ``c4_p4``  Pass, 15, 21, 14 and 19 s
+``kvr_bps_flow_fv:c4_cover``            Pass, every point by cycle 48, 63 s
+``kvr_bps_flow_skid_fv``                Proof and cover pass, 1 s each
+``kvr_bps_flow_bugs.sh``                9 of 9 test bugs caught, 75 s in all
+======================================  ==========================================
 
-The proofs hold for this one build only. The bound of 3 cycles in P4 is
-proved at C = 2, and the concurrent assertion takes C + 1 for other builds
-without proof. That guess is wrong. In the default build (C = 4) a run with
-the bound C + 2 stopped ``framing_errors`` (model seed 2, seed 82) and
-``random_traffic`` (model seed 2, seed 182) on a beat that waited 6 cycles,
-so ``a_flow_accept_bound`` fails there until a bound for C > 2 is proved.
-Many helper invariants name internal registers of the ingest unit, the
-pipelines and the egress unit, so a change to those units may need new
-invariants even where the properties still hold.
+The proofs hold for these two builds only. The concurrent assertion takes
+2C - 1 for every build, which is proved and exact at C = 2 and C = 4 with
+N_max = 3. Other values of C and N_max are checked in simulation only. Many
+helper invariants name internal registers of the ingest unit, the pipelines
+and the egress unit, so a change to those units may need new invariants even
+where the properties still hold.
+
+11.3 Output registers of kvr_bps_egress
+---------------------------------------
+
+``dv/formal/bps/kvr_bps_flow_skid_fv.sby`` proves by k-induction that
+``kvr_bps_egress`` in the default build never has read data in flight while
+its skid register is full. The output ready and the beat are free, and the
+only assumption is that a beat is written only while the FIFO has room. A
+read is issued only while at most one output register is taken, which the
+proof confirms. The cover task reaches read data caught by the skid register
+(``cov_bps_output_skid``) and a full skid register. The deliberate test bug
+``skid_read_beside_full_skid`` issues a read while two registers are taken,
+and it fails the check in cycle 6.

@@ -18,8 +18,8 @@ import kvr_bps_model as km  # noqa: E402
 from kvr_bps_case import (BURSTS, CAP, COUNTER_REGS, CTRL, DROPPED_EVENTS,  # noqa: E402
                           EVENT, EVENT_FILL, FRAMING_BIT, FRAMING_ERRORS, HALF_WINDOW, ID,
                           IRQ_ENABLE, JUMP_THRESHOLD, MAPPED, OKAY, OVERFLOW_BIT,
-                          PILOT_PERIOD, PILOT_SEED, PILOTS, SLIP_BIT, SLVERR, STATUS, SYMBOLS,
-                          Case, beats_of)
+                          PILOT_PERIOD, PILOT_SEED, PILOTS, SLIP_BIT, SLIPS_X, SLIPS_Y, SLVERR,
+                          STATUS, SYMBOLS, Case, beats_of)
 from kvr_bps_channel import make_bursts  # noqa: E402
 from kvr_bps_float import float_bps  # noqa: E402
 from kvr_bps_model import BpsConfig, BpsRegs  # noqa: E402
@@ -113,12 +113,20 @@ def constant_phase(args, rng):
 
 
 def boundary_targets(cfg, rng, count):
+    """Targets of the first product at even numbers and of the second at odd ones."""
     edge = 1 << (cfg.grid_shift + 8)
-    offsets = (-128, -127, -1, 0, 1, 64, 127, 128)
-    targets = [t * edge + o for t in range(-3, 4) for o in offsets]
-    targets += [int(rng.integers(-3, 4)) * edge + int(rng.integers(-256, 257))
-                for _ in range(count - len(targets))]
-    return [targets[i] for i in rng.permutation(len(targets))]
+    exact = [t * edge for t in range(-3, 4)]
+    near = [t * edge + o for t in range(-3, 4) for o in (-128, -127, -1, 1, 64, 127, 128)]
+    near += [int(rng.integers(-3, 4)) * edge + int(rng.integers(-256, 257))
+             for _ in range(count - len(near) - 2 * len(exact))]
+    near = [near[i] for i in rng.permutation(len(near))]
+
+    # Every boundary exactly once on each axis
+    axes = []
+    for axis in range(2):
+        own = exact + near[axis::2]
+        axes.append([own[i] for i in rng.permutation(len(own))])
+    return [axes[number % 2][number // 2] for number in range(count)]
 
 
 class BoundarySearch:
@@ -131,7 +139,8 @@ class BoundarySearch:
         self.centre = 1 << (cfg.grid_shift + 7)
         self.products = {}
 
-    def point(self, phase, target, which, rng):
+    def ranked(self, phase, target, which):
+        """Indices of the nearest points, best first, and their distance from the target."""
         if phase not in self.products:
             self.products[phase] = km.products(self.cfg, self.x, self.y, phase)
         products = self.products[phase]
@@ -142,9 +151,16 @@ class BoundarySearch:
         other = products[1 - which][hits]
         miss = np.abs(((other - self.centre) % (2 * self.centre)) - self.centre)
         outside = np.maximum(np.abs(other) - 7 * self.centre, 0)
-        best = hits[np.argsort(miss + outside, kind='stable')[:4]]
+        return hits[np.argsort(miss + outside, kind='stable')], int(error.min())
+
+    def point(self, phase, target, which, rng):
+        best = self.ranked(phase, target, which)[0][:4]
         pick = best[rng.integers(best.size)]
         return int(self.x[pick]), int(self.y[pick])
+
+    def exact(self, phase, target, which):
+        hits, error = self.ranked(phase, target, which)
+        return [] if error else [(int(self.x[i]), int(self.y[i])) for i in hits]
 
     def pull(self, phase, x, y):
         """Drop of the distance of each point within two test phases of the phase index."""
@@ -166,6 +182,7 @@ def other_boundary(cfg, target, search, phase, which, rng):
 
     A window of 7 at B 64 cannot hold the phase index against many boundary
     points, so a point that moved it is replaced by one that the window holds.
+    Targets exactly on a boundary are aimed at another phase index instead.
     """
     edge = 1 << (cfg.grid_shift + 8)
     boundary = (target + edge // 2) // edge
@@ -173,7 +190,7 @@ def other_boundary(cfg, target, search, phase, which, rng):
     values = []
     while len(values) < 6:
         other = (boundary + 4 + int(rng.integers(6))) % 7 - 3
-        value = other * edge + (0 if kind[0] else int(rng.integers(-256, 257)))
+        value = other * edge + int(rng.integers(-256, 257))
         if target_kind(cfg, value) == kind:
             values.append(value)
     points = np.array([search.point(phase, value, which, rng) for value in values])
@@ -184,6 +201,14 @@ def turned_forward(x, y, quarters):
     for _ in range(quarters % 4):
         x, y = -y, x
     return x, y
+
+
+def window_phase(cfg, containers, pol, position, half_window):
+    """Phase index that the window of one symbol gives, before the unwrapping."""
+    rows = containers[max(position - half_window, 0):position + half_window + 1]
+    values = km.saturate_input(cfg, rows[:, 2 * pol:2 * pol + 2])
+    sums = km.distances(cfg, values[:, 0], values[:, 1]).sum(axis=0)
+    return int(np.argmin(sums)) - cfg.phases // 2
 
 
 @case
@@ -198,6 +223,8 @@ def decision_boundaries(args, rng):
     spacing = 6 if cfg.phases <= 32 else 20
     set_regs(c, half_window=min(15, cfg.max_half_window), period=32, seed=0x7FFF0001)
     search = BoundarySearch(cfg)
+    half_window = c.regs.half_window
+    covered = set()
     for quarters_x in range(4):
         quarters = (quarters_x, (quarters_x + 1) % 4)
         positions = [p for p in range(1, 2 * spacing * count)
@@ -210,29 +237,63 @@ def decision_boundaries(args, rng):
                      xy_phase=turn[1] - turn[0])
         containers = ch.containers[0].astype(np.int64)
         radius = cfg.corner * np.sqrt(2)
+        ideal = ch.received[0].copy()
         for pol in range(2):
             angle = np.pi / 4 + np.pi / 2 * rng.integers(4, size=length) + turn[pol]
-            corners = np.rint(radius * np.exp(1j * angle))
             rows = np.arange(length) % 32 != 0
-            containers[rows, 2 * pol] = corners.real[rows]
-            containers[rows, 2 * pol + 1] = corners.imag[rows]
+            ideal[pol, rows] = radius * np.exp(1j * angle[rows])
+            containers[rows, 2 * pol] = np.rint(ideal[pol, rows].real)
+            containers[rows, 2 * pol + 1] = np.rint(ideal[pol, rows].imag)
+
+        def turn_window(pol, position, phase):
+            rows = [r for r in range(max(position - half_window, 0),
+                                     min(position + half_window + 1, length))
+                    if r not in positions]
+            turned = ideal[pol, rows] * np.exp(1j * np.pi / (2 * cfg.phases) * (phase - step))
+            containers[rows, 2 * pol] = np.rint(turned.real)
+            containers[rows, 2 * pol + 1] = np.rint(turned.imag)
+
+        # An exact target that moved the phase index gets the corners of its window
+        # turned to the nearest phase index whose exact point the window holds. At
+        # W 8 a boundary has one exact point per phase index, and at B 64 most of
+        # them pull the estimate away from +pi/16.
+        def aim(pol, position, target, which):
+            reach = step // 2
+            for phase in sorted(range(step - reach, step + reach + 1),
+                                key=lambda p: (abs(p - step), p)):
+                turn_window(pol, position, phase)
+                for x, y in search.exact(phase, target, which):
+                    containers[position, 2 * pol:2 * pol + 2] = turned_forward(x, y, quarters[pol])
+                    if window_phase(cfg, containers, pol, position, half_window) == phase:
+                        return phase
+            turn_window(pol, position, step)
+            x, y = search.point(step, target, which, rng)
+            containers[position, 2 * pol:2 * pol + 2] = turned_forward(x, y, quarters[pol])
+            return step
 
         # Boundary points
         targets = [boundary_targets(cfg, rng, count) for _ in range(2)]
-        found = [[step] * count for _ in range(2)]
+        aims = [[step] * count for _ in range(2)]
+        found = [[None] * count for _ in range(2)]
         for _ in range(8):
             for pol in range(2):
                 for number, position in enumerate(positions):
-                    if found[pol][number] != step:
-                        targets[pol][number] = other_boundary(cfg, targets[pol][number], search,
-                                                              step, number % 2, rng)
-                    x, y = search.point(step, targets[pol][number], number % 2, rng)
+                    target, which = targets[pol][number], number % 2
+                    if found[pol][number] == aims[pol][number]:
+                        continue
+                    if found[pol][number] is not None and target % edge == 0:
+                        aims[pol][number] = aim(pol, position, target, which)
+                        continue
+                    if found[pol][number] is not None:
+                        targets[pol][number] = other_boundary(cfg, target, search, step, which,
+                                                              rng)
+                    x, y = search.point(step, targets[pol][number], which, rng)
                     containers[position, 2 * pol:2 * pol + 2] = turned_forward(x, y, quarters[pol])
             trial = c.model.burst(containers, c.regs)[0]
             found = [[(km.tuser_fields(trial[p].tuser)[f'phase_{"xy"[pol]}']
                        - cfg.phases * quarters[pol]) % cfg.turn for p in positions]
                      for pol in range(2)]
-            if all(phase == step for row in found for phase in row):
+            if found == aims:
                 break
         planned = found
         result = c.send(beats_of(containers))
@@ -251,7 +312,9 @@ def decision_boundaries(args, rng):
                 x, y = (int(v) for v in containers[position, 2 * pol:2 * pol + 2])
                 a, b = (int(v) for v in km.products(cfg, x, y, planned[pol][number]))
                 value = [(a, b), (b, -a), (-a, -b), (-b, a)][quarters[pol]][number % 2]
-                hits += int(value % edge == 0 and value == targets[pol][number])
+                if value % edge == 0 and value == targets[pol][number]:
+                    hits += 1
+                    covered.add((pol, number % 2, value // edge))
         require(hits >= 12, f'only {hits} products exactly on a boundary')
 
         # A slicer of the rounded point must disagree on many beats
@@ -260,6 +323,12 @@ def decision_boundaries(args, rng):
         levels = np.array([f['levels'] for f in fields])
         differ = int(np.count_nonzero(np.any(km.level_index(cfg, rounded) != levels, axis=1)))
         require(differ >= 40, f'only {differ} beats tell the two slicers apart')
+
+    # Every boundary hit exactly on each axis of both polarizations
+    missed = [f'{"XY"[pol]}{"IQ"[axis]} at {16 * boundary}S' for pol in range(2)
+              for axis in range(2) for boundary in range(-3, 4)
+              if (pol, axis, boundary) not in covered]
+    require(not missed, f'no product exactly on the boundary of {", ".join(missed)}')
     c.check_counters()
     c.check_status()
     return c
@@ -706,14 +775,18 @@ def order_sweep(c, prepare, play, kind, count, access, after):
 
 
 def x_slips(args, rng, c, period, count):
-    """One burst with a quarter-turn step of X before each of count pilots."""
+    return pol_slips(args, rng, c, period, count, 0)
+
+
+def pol_slips(args, rng, c, period, count, pol):
+    """One burst with a quarter-turn step of pol (0 X, 1 Y) before each of count pilots."""
     length = period * (count + 1) + 1
-    steps = [(period * k + 3, 0, np.pi / 2 * (1 if k % 2 else -1)) for k in range(count)]
+    steps = [(period * k + 3, pol, np.pi / 2 * (1 if k % 2 else -1)) for k in range(count)]
     ch = channel(args, rng, length, period=period, steps=steps, start_phase=0.2,
                  snr_db=SNR_CLEAN)
     beats = beats_of(ch.containers[0])
     events = c.model.run(beats, [c.regs]).events
-    require(len(events) == count and all(e.pol == 0 for e in events), 'X slips')
+    require(len(events) == count and all(e.pol == pol for e in events), 'slips of one polarization')
     return beats, [e.word() for e in events]
 
 
@@ -1112,6 +1185,251 @@ def restart_credit(args, rng):
             c.drain()
         c.check_counters()
         c.check_status()
+    return c
+
+
+# =============================================================================
+# Counter cycles of a first beat
+# =============================================================================
+
+# Idle cycles around the beat under test, so that no other count falls within
+# three cycles of a read
+COUNT_GAP = 8
+
+INPUT_COUNTERS = (BURSTS, SYMBOLS, FRAMING_ERRORS)
+
+
+def staged(c, regs, parts, gaps):
+    """A stream that queues every expected beat first and then sends its parts
+    with the given idle cycles between them."""
+    expected = c.model.run([beat for part in parts for beat in part], [regs]).beats
+
+    def play():
+        out_lines(c, expected)
+        for index, part in enumerate(parts):
+            if index:
+                c.line('inwait')
+                c.line(f'wait {gaps[index - 1]}')
+            in_lines(c, part)
+
+    return play
+
+
+def input_counts(c, beats, regs):
+    counters = c.model.run(beats, [regs]).counters
+    return {addr: counters[COUNTER_REGS[addr]] for addr in INPUT_COUNTERS}
+
+
+def first_beat_counts(c, regs, lead, beat, rest, held):
+    """Every input counter read at every offset from the events of one beat.
+
+    A held start beat counts in SYMBOLS and FRAMING_ERRORS in the cycle after
+    its transfer and in BURSTS in the cycle after its start, N slots later. Any
+    other first beat counts in all three in the cycle after its transfer, which
+    is also its start. A counter that the rule does not move at an event must
+    read the same on both sides of it.
+    """
+    before = input_counts(c, lead, regs)
+    after = input_counts(c, lead + [beat], regs)
+    total = input_counts(c, lead + [beat] + rest, regs)
+    moved = {addr for addr in INPUT_COUNTERS if after[addr] != before[addr]}
+    starts = len(c.model.split(lead)[0]) + 1
+    if held:
+        events = (('held', 1, moved - {BURSTS}), ('start', starts, moved & {BURSTS}))
+    else:
+        events = (('start', starts, moved),)
+
+    def prepare():
+        set_regs(c, half_window=regs.half_window, period=regs.period)
+
+    play = staged(c, regs, [lead, [beat], rest],
+                  [COUNT_GAP, regs.half_window * c.cfg.cycles + COUNT_GAP])
+
+    def totals():
+        c.drain()
+        for addr in INPUT_COUNTERS:
+            c.read(addr, total[addr])
+
+    base = dict(before)
+    for kind, count, counted in events:
+        for addr in INPUT_COUNTERS:
+            old = base[addr]
+            new = after[addr] if addr in counted else old
+
+            def read(offset, kind=kind, count=count, addr=addr, old=old, new=new):
+                c.timed_read(kind, count, offset, addr, old, sorted({old, new}), new)
+
+            order_sweep(c, prepare, play, kind, count, read, totals)
+        base.update((addr, after[addr]) for addr in counted)
+
+
+@case
+def held_counts(args, rng):
+    c = Case(args.cfg, 'input counters read around the transfer and the start of first beats')
+    ch = channel(args, rng, 7, period=0, snr_db=SNR_LOW)
+    rows = ch.containers[0]
+    open_burst = beats_of(rows[:4], last=False)
+    closed_burst = beats_of(rows[:4])
+    rest = beats_of(rows[5:7], start=False)
+
+    # N C of at least 4 keeps the start of a held burst clear of the reads
+    # around its transfer
+    short = max(1, -(-4 // args.cfg.cycles))
+    variants = (
+        (2, open_burst, beats_of(rows[4:5], last=False)[0], rest, True, (1, 1, 1)),
+        (short, open_burst, beats_of(rows[4:5])[0], [], True, (1, 1, 1)),
+        (2, closed_burst, beats_of(rows[4:5], last=False)[0], rest, False, (1, 1, 0)),
+        (2, closed_burst, beats_of(rows[4:5], start=False, last=False)[0], rest, False,
+         (1, 1, 1)),
+    )
+    for half, lead, beat, tail, held, steps in variants:
+        regs = BpsRegs.reset(args.cfg)
+        regs.half_window, regs.period = half, 0
+        step = [b - a for a, b in zip(input_counts(c, lead, regs).values(),
+                                      input_counts(c, lead + [beat], regs).values())]
+        require(tuple(step) == steps, f'counts of the beat under test {step}')
+        first_beat_counts(c, regs, lead, beat, tail, held)
+    return c
+
+
+# =============================================================================
+# Same-cycle orders of the other counters and of STATUS
+# =============================================================================
+
+def counted_after(total, number):
+    """What a counter keeps of total increments after a clear that meets the
+    increment with this number, for access first, same cycle and event first."""
+    return total - number + 1, total - number, total - number
+
+
+def clear_sweep(c, prepare, play, kind, count, by_order, fixed):
+    def clear(offset):
+        c.timed_write(kind, count, offset, CTRL, 1)
+
+    def after():
+        c.drain()
+        for addr, values in by_order.items():
+            c.read_by_order(addr, *values)
+        for addr, value in fixed.items():
+            c.read(addr, value)
+
+    order_sweep(c, prepare, play, kind, count, clear, after)
+
+
+def held_framing(args, rng, c, regs):
+    """An open burst, then after a gap a start beat with tlast that is held."""
+    ch = channel(args, rng, 5, period=0, snr_db=SNR_LOW)
+    lead = beats_of(ch.containers[0][:4], last=False)
+    held = beats_of(ch.containers[0][4:])
+    return staged(c, regs, [lead, held], [COUNT_GAP])
+
+
+@case
+def clear_orders(args, rng):
+    c = Case(args.cfg, 'CNT_CLEAR in the cycle of a pilot, a slip, a framing error and a drop')
+    depth = args.cfg.event_depth
+    period = 8
+
+    def prepare():
+        set_regs(c, half_window=2, period=period)
+
+    prepare()
+    regs = copy.copy(c.regs)
+
+    # PILOTS, cleared at the second of four pilots
+    ch = channel(args, rng, 3 * period + 1, period=period, start_phase=0.2, snr_db=SNR_CLEAN)
+    beats = beats_of(ch.containers[0])
+    result = c.model.run(beats, [regs])
+    require(result.counters['PILOTS'] == 4 and not result.events, 'four pilots, no slip')
+    clear_sweep(c, prepare, staged(c, regs, [beats], []), 'pilot', 2,
+                {PILOTS: counted_after(4, 2)},
+                {SLIPS_X: 0, SLIPS_Y: 0, DROPPED_EVENTS: 0, FRAMING_ERRORS: 0})
+
+    # SLIPS_X and SLIPS_Y, cleared at the first of two slips
+    for pol, counter, other in ((0, SLIPS_X, SLIPS_Y), (1, SLIPS_Y, SLIPS_X)):
+        two, _ = pol_slips(args, rng, c, period, 2, pol)
+        result = c.model.run(two, [regs])
+        pilot = result.events[0].index // period + 1
+        clear_sweep(c, prepare, staged(c, regs, [two], []), 'slip', 1,
+                    {counter: counted_after(2, 1),
+                     PILOTS: counted_after(result.counters['PILOTS'], pilot)},
+                    {other: 0, DROPPED_EVENTS: 0, EVENT_FILL: 2})
+
+    # DROPPED_EVENTS, cleared at the event that finds the FIFO full
+    many, _ = x_slips(args, rng, c, period, depth + 1)
+    result = c.model.run(many, [regs])
+    pilot = result.events[depth].index // period + 1
+    clear_sweep(c, prepare, staged(c, regs, [many], []), 'slip', depth + 1,
+                {DROPPED_EVENTS: counted_after(1, 1), SLIPS_X: counted_after(depth + 1, depth + 1),
+                 PILOTS: counted_after(result.counters['PILOTS'], pilot)},
+                {EVENT_FILL: depth, SLIPS_Y: 0, STATUS: SLIP_BIT | OVERFLOW_BIT})
+
+    # FRAMING_ERRORS and SYMBOLS at the transfer of a held start beat. Its
+    # burst starts N slots later, after every clear of the sweep.
+    def prepare_framing():
+        set_regs(c, half_window=2, period=0)
+
+    no_pilots = copy.copy(regs)
+    no_pilots.period = 0
+    clear_sweep(c, prepare_framing, held_framing(args, rng, c, no_pilots), 'framing', 1,
+                {FRAMING_ERRORS: counted_after(1, 1), SYMBOLS: counted_after(1, 1)},
+                {BURSTS: 1, PILOTS: 0})
+    return c
+
+
+@case
+def status_orders(args, rng):
+    c = Case(args.cfg, 'STATUS.OVERFLOW clear and IRQ_ENABLE writes in the cycle of a STATUS set')
+    depth = args.cfg.event_depth
+
+    def prepare_with(enable, period=8):
+        def prepare():
+            set_regs(c, half_window=2, period=period)
+            c.write(IRQ_ENABLE, enable)
+        return prepare
+
+    prepare_with(0)()
+    regs = copy.copy(c.regs)
+    no_pilots = copy.copy(regs)
+    no_pilots.period = 0
+    one, _ = x_slips(args, rng, c, 8, 1)
+    many, _ = x_slips(args, rng, c, 8, depth + 1)
+    play_one = staged(c, regs, [one], [])
+    play_many = staged(c, regs, [many], [])
+
+    # W1C of STATUS.OVERFLOW in the cycle of a dropped event: the set wins
+    def clear_overflow(offset):
+        c.timed_write('slip', depth + 1, offset, STATUS, OVERFLOW_BIT)
+
+    def after_overflow():
+        c.drain()
+        c.read_by_order(STATUS, SLIP_BIT | OVERFLOW_BIT, SLIP_BIT | OVERFLOW_BIT, SLIP_BIT)
+        c.line('irq 1/1/0')
+        c.read(DROPPED_EVENTS, 1)
+        c.read(EVENT_FILL, depth)
+
+    order_sweep(c, prepare_with(OVERFLOW_BIT), play_many, 'slip', depth + 1, clear_overflow,
+                after_overflow)
+
+    # IRQ_ENABLE written in the cycle of a STATUS set. The testbench checks
+    # irq_o against both registers in every cycle.
+    sweeps = (
+        ('slip', 1, play_one, SLIP_BIT, 0, SLIP_BIT, 8),
+        ('slip', 1, play_one, SLIP_BIT, SLIP_BIT, 0, 8),
+        ('slip', depth + 1, play_many, SLIP_BIT | OVERFLOW_BIT, 0, OVERFLOW_BIT, 8),
+        ('framing', 1, held_framing(args, rng, c, no_pilots), FRAMING_BIT, 0, FRAMING_BIT, 0),
+    )
+    for kind, count, play, status, initial, written, period in sweeps:
+        def enable(offset, kind=kind, count=count, written=written):
+            c.timed_write(kind, count, offset, IRQ_ENABLE, written)
+
+        def after(status=status, written=written):
+            c.drain()
+            c.read(STATUS, status)
+            c.read(IRQ_ENABLE, written)
+            c.line(f'irq {int(bool(status & written)):x}')
+
+        order_sweep(c, prepare_with(initial, period), play, kind, count, enable, after)
     return c
 
 

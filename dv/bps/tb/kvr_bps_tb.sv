@@ -350,7 +350,7 @@ module kvr_bps_tb;
   longint unsigned anchor_cycle = 0;
   longint          learned = 0;
   bit              learned_set = 1'b0;
-  longint          lead_response = 2;
+  longint          lead_response = 3;
   int unsigned     outcome = 0;
 
   bit              timed_pending = 1'b0;

@@ -180,6 +180,10 @@ module kvr_bps_tb_checks #(
   // sampled at one edge all carry the number of the cycle that edge ends.
   localparam int unsigned MaxRecords = 64;
 
+  // The kinds in, held and start are taken at the ports, and the others are
+  // strobes of u_csr. Held and start are the cycles in which the counters
+  // count, one after the event at the ports. A held beat starts its burst N
+  // slots after its transfer.
   typedef enum logic [2:0] {
     KindIn,
     KindSymbol,
@@ -187,10 +191,15 @@ module kvr_bps_tb_checks #(
     KindFraming,
     KindSlip,
     KindPilot,
-    KindCount
+    KindHeld,
+    KindStart
   } kind_t;
 
-  localparam string KindNames[KindCount] = '{"in", "symbol", "burst", "framing", "slip", "pilot"};
+  localparam int unsigned KindCount = 8;
+
+  localparam string KindNames[KindCount] = '{
+      "in", "symbol", "burst", "framing", "slip", "pilot", "held", "start"
+  };
 
   longint unsigned now;
   longint unsigned records[KindCount][MaxRecords];
@@ -288,6 +297,15 @@ module kvr_bps_tb_checks #(
     CoverWriteDuringHold,
     CoverRestartNoCredit,
     CoverHeldNextExact,
+    CoverSameHeldRead,
+    CoverSameStartRead,
+    CoverSameClearPilot,
+    CoverSameClearSlipX,
+    CoverSameClearSlipY,
+    CoverSameClearFraming,
+    CoverSameClearDropped,
+    CoverSameOverflowClear,
+    CoverSameEnableSet,
     CoverCount
   } cover_t;
 
@@ -325,7 +343,16 @@ module kvr_bps_tb_checks #(
       "same_write_held",
       "write_during_hold",
       "restart_no_credit",
-      "held_next_exact"
+      "held_next_exact",
+      "same_held_read",
+      "same_start_read",
+      "same_clear_pilot",
+      "same_clear_slip_x",
+      "same_clear_slip_y",
+      "same_clear_framing",
+      "same_clear_dropped",
+      "same_overflow_clear",
+      "same_enable_set"
   };
 
   longint unsigned cover_hits[CoverCount];
@@ -380,9 +407,13 @@ module kvr_bps_tb_checks #(
   localparam logic [7:0] AddrStatus = 8'h18;
   localparam logic [7:0] AddrEvent  = 8'h20;
   localparam logic [7:0] AddrCtrl   = 8'h28;
+  localparam logic [7:0] AddrBursts = 8'h40;
+  localparam logic [7:0] AddrSymbol = 8'h44;
+  localparam logic [7:0] AddrFrame  = 8'h54;
 
   // Bit 0 is STATUS.SLIP and CTRL.CNT_CLEAR alike
-  localparam int unsigned StatusFramingBit = 2;
+  localparam int unsigned StatusOverflowBit = 1;
+  localparam int unsigned StatusFramingBit  = 2;
 
   bit              in_open;
   bit              in_start_q;
@@ -391,12 +422,16 @@ module kvr_bps_tb_checks #(
   bit              first_beat_seen;
   logic      [7:2] write_addr_q;
   logic            write_framing_q;
+  logic            write_overflow_q;
   logic            write_slip_q;
   logic      [7:2] read_addr_q;
   logic            framing_q;
   logic            symbol_q;
   logic            burst_q;
   logic            slip_q;
+  logic            slip_x_q;
+  logic            slip_y_q;
+  logic            pilot_q;
   int unsigned     arriving_q;
 
   function automatic bit is_runtime(logic [7:2] word);
@@ -413,12 +448,17 @@ module kvr_bps_tb_checks #(
       symbol_q        <= 1'b0;
       burst_q         <= 1'b0;
       slip_q          <= 1'b0;
+      slip_x_q        <= 1'b0;
+      slip_y_q        <= 1'b0;
+      pilot_q         <= 1'b0;
       arriving_q      <= 0;
     end else begin
       logic        write_acts;
       logic        read_acts;
+      logic        clear_acts;
       int unsigned stored;
       write_acts = s_axil_bvalid && !b_valid_q;
+      clear_acts = write_acts && write_addr_q == AddrCtrl[7:2] && write_slip_q;
       read_acts  = s_axil_rvalid && !r_valid_q && read_addr_q == AddrEvent[7:2];
 
       if (s_axis_tvalid && s_axis_tready) begin
@@ -436,12 +476,20 @@ module kvr_bps_tb_checks #(
       stored = (event_fill + arriving_q > EventDepth) ? EventDepth - event_fill : arriving_q;
       hit(CoverSameEventRead, read_acts && slip_q);
       hit(CoverSameFullRead, read_acts && slip_q && event_fill == EventDepth);
-      event_fill <= event_fill + stored - ((read_acts && event_fill != 0) ? 1 : 0);
+      // A read of an empty FIFO may take the event of its own cycle, so the
+      // VALID bit that it returns decides whether it removed one.
+      event_fill <= event_fill + stored - ((read_acts && s_axil_rdata[31]) ? 1 : 0);
 
       hit(CoverSameStatusClear, write_acts && write_addr_q == AddrStatus[7:2]
           && ((write_framing_q && framing_q) || (write_slip_q && slip_q)));
-      hit(CoverSameCountClear, write_acts && write_addr_q == AddrCtrl[7:2] && write_slip_q
-          && (symbol_q || burst_q));
+      hit(CoverSameOverflowClear, write_acts && write_addr_q == AddrStatus[7:2]
+          && write_overflow_q && stored < arriving_q);
+      hit(CoverSameCountClear, clear_acts && (symbol_q || burst_q));
+      hit(CoverSameClearPilot, clear_acts && pilot_q);
+      hit(CoverSameClearSlipX, clear_acts && slip_x_q);
+      hit(CoverSameClearSlipY, clear_acts && slip_y_q);
+      hit(CoverSameClearFraming, clear_acts && framing_q);
+      hit(CoverSameClearDropped, clear_acts && stored < arriving_q);
 
       // A run-time write against the transfer of a first beat
       if (write_acts && is_runtime(write_addr_q)) begin
@@ -451,14 +499,18 @@ module kvr_bps_tb_checks #(
 
       if (s_axil_awvalid && s_axil_awready) write_addr_q <= s_axil_awaddr;
       if (s_axil_wvalid && s_axil_wready) begin
-        write_framing_q <= s_axil_wdata[StatusFramingBit];
-        write_slip_q    <= s_axil_wdata[0];
+        write_framing_q  <= s_axil_wdata[StatusFramingBit];
+        write_overflow_q <= s_axil_wdata[StatusOverflowBit];
+        write_slip_q     <= s_axil_wdata[0];
       end
       if (s_axil_arvalid && s_axil_arready) read_addr_q <= s_axil_araddr;
       framing_q  <= csr_in_stat_i.framing;
       symbol_q   <= csr_in_stat_i.symbol;
       burst_q    <= csr_in_stat_i.burst;
       slip_q     <= csr_check_i.slip_x || csr_check_i.slip_y;
+      slip_x_q   <= csr_check_i.slip_x;
+      slip_y_q   <= csr_check_i.slip_y;
+      pilot_q    <= csr_check_i.pilot;
       arriving_q <= int'(csr_check_i.slip_x) + int'(csr_check_i.slip_y);
     end
   end
@@ -487,6 +539,9 @@ module kvr_bps_tb_checks #(
   longint unsigned hold_start;
   longint unsigned symbols_in;
   longint unsigned symbols_out;
+  logic      [1:0] held_q;
+  logic            start_q;
+  logic      [1:0] held_start_q;
 
   function automatic int unsigned limit_half(logic [5:0] data);
     int unsigned value = int'(data);
@@ -503,11 +558,16 @@ module kvr_bps_tb_checks #(
       hold_open   <= 1'b0;
       symbols_in  <= 0;
       symbols_out <= 0;
+      held_q       <= '0;
+      start_q      <= 1'b0;
+      held_start_q <= '0;
     end else begin
       logic            write_acts;
       logic            accept;
       logic            held;
       logic            first;
+      logic            held_start;
+      logic            read_rises;
       int unsigned     half_now;
       int unsigned     half_end;
       longint unsigned taken;
@@ -515,6 +575,8 @@ module kvr_bps_tb_checks #(
       accept     = s_axis_tvalid && s_axis_tready;
       held       = accept && s_axis_tuser && in_open;
       first      = accept && (s_axis_tuser || !in_open);
+      held_start = hold_open && now == hold_start;
+      read_rises = s_axil_rvalid && !r_valid_q;
       half_now   = (write_acts && write_addr_q == AddrHalfWindow) ? limit_half(write_data_q)
                                                                 : half_live;
 
@@ -523,6 +585,18 @@ module kvr_bps_tb_checks #(
         hit(CoverSameWriteHeld, held);
         hit(CoverWriteDuringHold, hold_open && now > hold_transfer && now <= hold_start);
       end
+
+      // Counts of the input counters, in the cycle after the transfer or the
+      // start at the ports. A read meets one when it acts at the edge that
+      // ends the cycle of the count.
+      record(KindHeld, held_q[0]);
+      record(KindStart, start_q);
+      hit(CoverSameHeldRead, read_rises && held_q[1]
+          && read_addr_q inside {AddrSymbol[7:2], AddrFrame[7:2]});
+      hit(CoverSameStartRead, read_rises && held_start_q[1] && read_addr_q == AddrBursts[7:2]);
+      held_q       <= {held_q[0], held};
+      start_q      <= (first && !held) || held_start;
+      held_start_q <= {held_start_q[0], held_start};
 
       // Credits as the ports show them. A held beat takes its own at its start.
       taken = symbols_in - symbols_out - ((hold_open && now < hold_start) ? 1 : 0);
@@ -567,6 +641,65 @@ module kvr_bps_tb_checks #(
       half_live <= half_now;
     end
   end
+
+  // ===========================================================================
+  // Interrupt level
+  // ===========================================================================
+
+  // STATUS and IRQ_ENABLE as the port writes and the CSR strobes change them.
+  // They change at the edge at which a write or a strobe acts, and irq_o must
+  // show the new level in the cycle after that edge. A set wins over a W1C.
+  // The netlist build ties the strobes to 0, so it skips this check.
+`ifndef KVR_GATE_NETLIST
+  localparam logic [7:0] AddrEnable = 8'h1C;
+
+  logic      [2:0] status_model;
+  logic      [2:0] enable_model;
+  bit              irq_failed;
+  longint unsigned irq_high_cycles;
+
+  initial irq_high_cycles = 0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_model <= '0;
+      enable_model <= '0;
+    end else begin
+      logic       write_acts;
+      logic [2:0] sets;
+      logic [2:0] status_now;
+      logic [2:0] enable_now;
+      logic       irq_due;
+      write_acts = s_axil_bvalid && !b_valid_q && s_axil_bresp == 2'b00;
+      sets       = {framing_q, event_fill + arriving_q > EventDepth, slip_q};
+
+      status_now = status_model;
+      enable_now = enable_model;
+      if (write_acts && write_addr_q == AddrStatus[7:2]) status_now &= ~write_data_q[2:0];
+      if (write_acts && write_addr_q == AddrEnable[7:2]) enable_now = write_data_q[2:0];
+      status_now |= sets;
+      irq_due = (status_now & enable_now) != 0;
+
+      hit(CoverSameEnableSet, write_acts && write_addr_q == AddrEnable[7:2]
+          && (sets & ~status_model) != 0);
+      if (irq_o !== irq_due && !irq_failed) begin
+        kvr_tb_pkg::check_fail($sformatf(
+                               "irq_o is %0b in cycle %0d, expected %0b from STATUS %03b and IRQ_ENABLE %03b",
+                               irq_o,
+                               now,
+                               irq_due,
+                               status_now,
+                               enable_now
+                               ));
+        irq_failed <= 1'b1;
+      end
+      if (irq_o) irq_high_cycles <= irq_high_cycles + 1;
+
+      status_model <= status_now;
+      enable_model <= enable_now;
+    end
+  end
+`endif
 
   // ===========================================================================
   // Input ready against tvalid and tuser
@@ -635,6 +768,11 @@ module kvr_bps_tb_checks #(
 
   function automatic void report();
     $display("ready probes %0d, s_axis_tready moved in %0d", ready_probes, ready_changes);
+`ifndef KVR_GATE_NETLIST
+    $display("irq_o checked in every cycle out of reset, high in %0d", irq_high_cycles);
+`else
+    $display("irq_o not checked against STATUS, the netlist has no CSR strobes");
+`endif
     if (ready_probes == 0) kvr_tb_pkg::check_fail("s_axis_tready was never probed");
     else if (ready_changes == 0) kvr_tb_pkg::check_pass();
     for (int i = 0; i < CoverCount; i++) $display("cover %s %0d", CoverNames[i], cover_hits[i]);

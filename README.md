@@ -432,7 +432,7 @@ The following table lists the targets and the make target that measured each.
 | Worst setup slack at 320 MHz before placement                 | at least 0      | +1,712 ps       | `make bps-pnr` (synthesis step) |
 | Lines and branches of the block's RTL after exclusions        | at least 90%    | 100% and 100%   | `make bps-coverage` |
 | Cover points of the Kinvara-BPS Test Plan hit                 | all             | all             | `make bps-coverage`, `make bps-test` |
-| Flow and register properties proved by k-induction            | all             | 7 of 7 tasks    | `make bps-formal`   |
+| Flow and register properties proved by k-induction            | all             | 14 of 14 tasks  | `make bps-formal`   |
 | Mutants killed, proved equivalent or waived                   | all             | 42 of 42        | `make bps-mutants`  |
 | Router DRC violations and unrouted nets after routing         | 0 and 0         | 0 and 0 of 28,630 | `make bps-pnr`, RTL before the input hold |
 | Worst setup and hold slack after routing at WC and BC         | at least 0      | +1,392 ps and +1.5 ps | `make bps-pnr`, RTL before the input hold |
@@ -483,31 +483,26 @@ hang.
   data through two of the library's flop models on one clock edge, and fails
   when a sequential cell has no such model. The Icarus check uses the
   library models.
-- The proofs of `make bps-formal` hold at one build (B = 16, G = 8,
-  MaxHalfWindow = 3). The input bound is proved there as 3 cycles. The same
-  properties run as assertions in every simulator build of the block, where
-  the bound is taken as 2C - 1 cycles, because a held start beat issues C
-  cycles after the last flush slot and the ready rises C cycles later. That
-  bound is checked in simulation only for C above 2. Two cut points free the
+- The flow proofs of `make bps-formal` hold at two builds with G = 8 and
+  MaxHalfWindow = 3, B = 16 (C = 2) and B = 32 (C = 4). The input bound is
+  proved there as 2C - 1 cycles (3 and 7), and it is exact. The same
+  properties run as assertions in every simulator build of the block with
+  the bound 2C - 1, which is checked only in simulation for other values of C
+  and MaxHalfWindow. Two cut points free the
   window's estimate and the derotator's products in the flow proof, which can
   only add behaviours. The flow proof and the register proof name internal
   signals of the units in their helper invariants.
-- The register proof on `kvr_bps_csr` takes every input of the unit as free,
-  so the cycles in which the ingest reports a held beat (SYMBOLS and
-  FRAMING_ERRORS at its transfer, BURSTS at its start) are checked by no timed
-  access, only by the counter totals at the end of the cases. The proof
-  accepts a STATUS or EVENT_FILL read from before or after the events of its
-  cycle, which is looser than the specification, and it covers no reset after
-  the first cycle.
-- The top-level cases force the same-cycle orders of an EVENT read with a new
-  event (empty, partly filled and full FIFO), a STATUS bit set with its clear,
-  CNT_CLEAR with the SYMBOLS and BURSTS increments, and a register write whose
-  response falls in the cycle of a first beat, of a held first beat and
-  between a held beat's transfer and its start. Except for the first-beat
-  orders they find the cycle of the event through the ports of `kvr_bps_csr`.
-  CNT_CLEAR with the other counters, STATUS.OVERFLOW with its clear and an
-  IRQ_ENABLE change with a STATUS change are proved on the unit by
-  `make bps-formal` but not forced at the top level.
+- The counter wrap at 2^32 is reached only in the induction step of the
+  register proof on `kvr_bps_csr`, where the counters are free, and its
+  deliberate test bug is caught from a free start rather than from reset. No
+  case reaches a wrap, because it needs 2^32 events.
+- The same-cycle cases find the cycle of an internal event (a slip, a pilot,
+  a count or a STATUS set) through the ports of `kvr_bps_csr`, because the
+  top ports do not show it. Only the first-beat writes and the counts of
+  first beats take their cycle from the ports. The interrupt level check takes
+  "in the cycle after the change" of the Interface Specification, section 7,
+  as the cycle after the edge at which a write or a strobe acts, which is the
+  reading that the RTL meets.
 - A start mark that arrives in an open burst while every credit is taken
   waits at the port until a credit returns, because the ready is computed a
   cycle ahead without the mark. The flush of the open burst starts only then.
@@ -523,15 +518,11 @@ hang.
   that no later level reads. Rows 32 to 43 were drawn after the input hold
   was added, rows 38 to 43 with `draw.py --changed` on the lines of that
   change.
-- The expression point of the output FIFO's skid load with read data and a
-  full skid register is never hit, and it appears unreachable, because a read
-  is issued only while at most one output register is taken.
+- The two expression points of the output FIFO's skid register that need
+  read data and a full skid register together are never hit.
+  `make bps-formal` proves them unreachable on `kvr_bps_egress`.
 - Coverage is measured at the default build and in the unit builds. The other
   parameter builds run their short case lists bit-exact but are not measured.
-- At `b64_g16_w8_d7_n3` the case `decision_boundaries` lands products exactly
-  on the boundary at 0 only. The other boundaries are met there by products
-  near them.
-- No case reaches a counter wrap at 2^32.
 - The output decisions are taken from the full-precision derotation, so a
   LEVEL field can differ from the level of the rounded output symbol within
   half a unit of a decision boundary. Deciding the rounded point gave a symbol
