@@ -55,3 +55,12 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
+
+# =============================================================================
+# Timing repair
+# =============================================================================
+
+# Hold is repaired to 20 ps, because paths into register-file macro pins lost
+# up to 3.8 ps of BC hold slack between the estimate after global routing and
+# the extraction after detailed routing
+export HOLD_SLACK_MARGIN ?= 20
