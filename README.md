@@ -263,8 +263,20 @@ hang.
   ruled on by a DRC count. `make pnr` now builds the layout hierarchically,
   with `kvr_cnu` (the lanes and the record memories) laid out first as a hard
   block from `syn/kvr_cnu/config.mk` and `kvr_top` at 50% utilization with it
-  as a macro. Only its elaboration and a dry run of its make rules have run.
-  No stage of the hierarchical layout has been run, so it has no figures.
+  as a macro. Its first stages were run alone on the block. Synthesis of
+  `kvr_cnu` at ZMax 32 from `syn/kvr_cnu/config.mk` gives 32,758 cells and
+  22 macros (8 `fakeregfile_128x64`, 14 `fakeregfile_32x46`) with +1,420.7 ps
+  of setup slack before placement, and its floorplan stage gives a core of
+  16,824 square micrometres at 50.4% utilization with every macro placed and
+  the block's grid ending on M5. Placement and routing of the block and every
+  stage of the top have not been run, so the layout has no routed figures.
+  Scaled from the Kinvara-BPS layout, the block should need 12 to 14 GB in the
+  router, so it is not split into two half-lane blocks.
+- Technology mapping runs without a delay target for both blocks, because the
+  flow looks for the clock period in the SDC with a pattern that does not match
+  its `create_clock` line, which takes the period from a variable. Both
+  blocks meet setup before placement (+118 ps at ZMax 128 and +1,712 ps for
+  Kinvara-BPS), and the mapping was not repeated with a target.
 - After clock tree synthesis the clock insertion delay is 429 to 780 ps with
   346 ps of skew, and the flow adds 9,360 hold buffers, about 1,800 of them
   on input-port paths, against a minimum input delay of 94 ps.
