@@ -149,9 +149,10 @@ Case                        Content
                             and in-use writes refused, the frame sent for the
                             ninth job kept for the next accepted one
 ``test_access_timing``      Decode time with and without edge table
-                            accesses, one access per decode under stream
-                            traffic, weights read and written during
-                            decoding in words shared with in-use entries
+                            accesses, one, two, three and many accesses per
+                            decode under stream traffic, weights read and
+                            written during decoding in words shared with
+                            in-use entries
 ``test_ignored_writes``     Writes to counters, read-only registers, CTRL
                             and unmapped neighbours of mapped addresses
 ``test_error_races``        Retirements with both error flags against
@@ -185,6 +186,17 @@ stalls. It checks that each access ends inside its decode and that the decode
 takes at most one cycle per access longer than the first one of its group. At
 least one access must meet a stalled output beat, and at least one decode must
 receive input beats before its access ends.
+
+A third part queues five jobs on the same frame under the same traffic. The
+first and the last decode without host accesses, and the last only sends its
+frame during the decode before it. The second decode meets two edge table
+accesses and the third meets three. These are single accesses and same-cycle
+pairs at random points up to 90% of the first decode's time, and the first
+access of the second decode starts with that decode. The fourth decode meets
+one access or pair at every 2% of the first decode's time, from its start to
+90%, which gives 51 to 60 accesses. The specification sets no largest number
+of accesses in one decode. Each decode is checked as in the second part, and
+the third part must by itself meet an output stall and input beats.
 
 ``make params``, which the CI runs, builds the top-level testbench at ZMax 32,
 64 and 256, AppWidth 7 and 9 and WeightWidth 4 and 8, each with the other

@@ -2654,6 +2654,14 @@ ACCESS_GROUPS = 4
 ACCESS_PER_GROUP = 5
 ACCESS_LATEST = 90
 
+# Accesses of the decodes that meet several, then a dense decode with one
+# access or pair every ACCESS_DENSE_STEP percent of the quiet decode. The
+# dense windows stop at ACCESS_DENSE_LAST percent, so the last one closes
+# before the decode ends.
+ACCESS_SEVERAL = (2, 3)
+ACCESS_DENSE_STEP = 2
+ACCESS_DENSE_LAST = 90
+
 
 def edge_accesses(case, rng, in_use, spare, count):
     """Random edge table accesses, returns how many reach the table."""
@@ -2736,6 +2744,58 @@ def timed_accesses(case, rng, frame, in_use, spare):
     case.emit('traffic')
 
 
+def access_windows(rng, total, first):
+    """Start percents and access kinds that add up to total accesses."""
+    kinds = []
+    left = total
+    while left > 0:
+        kind = int(rng.integers(5 if left >= 2 else 4))
+        kinds.append(kind)
+        left -= 2 if kind == 4 else 1
+    percents = sorted(int(p) for p in
+                      rng.integers(1, ACCESS_LATEST + 1, len(kinds)))
+    if first:
+        percents[0] = 0
+    return list(zip(percents, kinds))
+
+
+def several_accesses(case, rng, frame, in_use, spare):
+    """Decodes with two, three and many accesses each under traffic."""
+    gap, stall = ACCESS_TRAFFIC
+    case.emit(f'traffic {gap} {stall}')
+    steps = range(0, ACCESS_DENSE_LAST + 1, ACCESS_DENSE_STEP)
+    totals = list(ACCESS_SEVERAL) + [None]
+
+    # A quiet job at each end, the last one only to send a frame during the
+    # dense decode
+    jobs = [case.submit(0, TIMING_CAP, False, resp=OKAY)
+            for _ in range(len(totals) + 2)]
+    case.attach(jobs, [frame] * len(jobs))
+    numbers = [case.jobs.index(job) for job in jobs]
+    for job in jobs:
+        case.queue_job(job)
+    reference = numbers[0]
+    timed = numbers[1:-1]
+
+    # A window whose start has passed opens as soon as the one before it
+    # closes, so the windows of one decode never overlap
+    for position, (number, total) in enumerate(zip(timed, totals)):
+        if total is None:
+            kinds = rng.integers(5, size=len(steps))
+            windows = [(p, int(k)) for p, k in zip(steps, kinds)]
+        else:
+            windows = access_windows(rng, total, position == 0)
+        for percent, kind in windows:
+            case.emit(f'decwait {number} {percent} {reference}')
+            made = single_access(case, rng, kind, in_use, spare)
+            case.emit(f'decaccess {number} {made}')
+    for number in timed:
+        case.emit(f'decwithin {number} {reference}')
+    case.drain()
+    case.emit('dectraffic')
+    case.emit('traffic')
+
+
 @test
 def test_access_timing(args, rng):
     case = new_case(args, 'test_access_timing: decode time under edge table '
@@ -2790,6 +2850,9 @@ def test_access_timing(args, rng):
 
     case.comment('decodes with one edge table access each, under traffic')
     timed_accesses(case, rng, frame, in_use, spare)
+
+    case.comment('decodes with several edge table accesses each, under traffic')
+    several_accesses(case, rng, frame, in_use, spare)
 
     # The first frame is still decoding when the reads and writes end
     case.comment('weights around profile 0 rewritten while it decodes')

@@ -696,6 +696,9 @@ module kvr_tb;
                             accesses_stalled,
                             accesses_fed
                             ));
+          // The next dectraffic covers only the windows after this one
+          accesses_stalled = 0;
+          accesses_fed     = 0;
         end
       end
 

@@ -327,13 +327,16 @@ hang.
 - No top-level case reaches a counter wrap at 2^32, because the counters
   are read-only and about 10^10 bus cycles would be needed.
 - `test_access_timing` checks the one-cycle bound on host accesses to the
-  edge table for each access, one access to a decode, with input and output
-  traffic running and the output stalled part of the time. These decode
-  times are taken from the start and end of decoding inside `kvr_sched`,
-  because the span at the ports also holds stream stalls. Several accesses
-  in one decode are checked only as a total, at the ports and with the
-  stream traffic switched off. No cycle bound is checked for host weight
-  accesses, for which the specification gives none.
+  edge table for decodes that meet one, two, three and 51 to 60 accesses,
+  with input and output traffic running and the output stalled part of the
+  time. These decode times are taken from the start and end of decoding
+  inside `kvr_sched`, because the span at the ports also holds stream
+  stalls. The densest decode has an access open in under half of its cycles,
+  not back to back. The bound is far from tight on the current RTL. The
+  densest decodes took at most 7 cycles more and two or three accesses at
+  most one, so a bound one cycle tighter still passes, and only a design that
+  costs more than one cycle per access fails the check. No cycle bound is
+  checked for host weight accesses, for which the specification gives none.
 
 # Kinvara-BPS
 
