@@ -580,8 +580,11 @@ are proved equal. Every ``$equiv`` cell must be proved. ``make equivalence``
 also runs this proof on the killed fault 16, where it must report a
 difference, to show that the proof can fail.
 
-A row leaves the table only when its mutant does not build or its old text is
-gone from the file. When RTL changes move a line, the row keeps its id and
+A mutant copy of a unit testbench builds with ``-Wno-fatal``, because a fault
+that changes a width only warns and its test must judge it. Rows 19 and 25
+change widths in ``kvr_cnu``, and both are killed by failed checks of the
+``cnu`` unit cases. A row leaves the table only when its mutant does not build
+or its old text is gone from the file. When RTL changes move a line, the row keeps its id and
 takes the new line number. Replacement rows are added by ``draw.py --add``
 with new ids, so that the table keeps its size.
 

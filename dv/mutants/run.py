@@ -79,8 +79,10 @@ def run_test(test, src, work, limit, make_jobs, mutant=False):
     """Runs one test of the table on a copy; None means it timed out."""
     kind, name = test.split("/", 1)
     if kind == "unit":
+        # A mutant that changes a width only warns, and its test must judge it,
+        # so the unit's -Wall warnings do not stop a mutant's build
         command = ["make", "-C", str(src / "dv" / "unit" / name), "test", f"BUILD={work / 'build'}",
-                   f"JOBS={make_jobs}"]
+                   f"JOBS={make_jobs}"] + (["EXTRA_FLAGS=-Wno-fatal"] if mutant else [])
     elif kind == "bps":
         # The control makes the cases once and every mutant copy reuses them.
         # A mutant stops at its first failed run, the control runs them all.

@@ -2,78 +2,11 @@
 # Makefile : kvr_rot unit testbench
 # -----------------------------------------------------------------------------
 
-ROOT  := $(abspath ../../..)
-HERE  := $(abspath .)
-BUILD ?= $(ROOT)/build/unit/rot
-SEED  ?= 1
-JOBS  ?= $(shell nproc)
+include ../unit.mk
 
-# COVERAGE=1 instruments the RTL, and each run writes a .dat file beside its
-# log. A run without its data file counts as one failure.
-COVERAGE ?=
-COV_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(ROOT)/dv/coverage/cov.vlt)
-COV_FILE  = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+SEEDS ?= 1
 
 # Builds named z<ZMax>_a<AppWidth>
-CONFIGS := z128_a8 z16_a8 z32_a8 z64_a8 z256_a8 z128_a7 z128_a9
-
-zmax  = $(patsubst z%,%,$(word 1,$(subst _, ,$(1))))
-width = $(patsubst a%,%,$(word 2,$(subst _, ,$(1))))
-
-VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-DECLFILENAME \
-  --x-assign unique --x-initial unique --build-jobs 2 \
-  -I$(ROOT)/rtl --top-module tb_kvr_rot
-
-SOURCES := $(HERE)/tb.vlt $(ROOT)/rtl/kvr_pkg.sv $(ROOT)/rtl/kvr_rot.sv \
-  $(HERE)/tb_kvr_rot.sv
-
-RESULTS := $(foreach config,$(CONFIGS),$(BUILD)/$(config)/result.txt)
-
-.PHONY: test results clean FORCE
-
-# =============================================================================
-# Summary over every build
-# =============================================================================
-
-test:
-	@$(MAKE) --no-print-directory -j$(JOBS) results
-	@passed=0; failed=0; \
-	for config in $(CONFIGS); do \
-	  read run_passed run_failed note < $(BUILD)/$$config/result.txt; \
-	  echo "$$config: $$run_passed passed, $$run_failed failed $$note"; \
-	  passed=$$((passed + run_passed)); failed=$$((failed + run_failed)); \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
-
-results: $(RESULTS)
-
-# =============================================================================
-# One build and run
-# =============================================================================
-
-# A failed build, an assertion or a run without a summary line counts as one
-# failure, so the summary above never reads a missing result as a pass.
-$(BUILD)/%/result.txt: FORCE
-	@mkdir -p $(@D)
-	@if verilator $(VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $(@D) -o tb \
-	    +define+KVR_ZMAX=$(call zmax,$*) +define+KVR_APP_WIDTH=$(call width,$*) \
-	    $(SOURCES) > $(@D)/build.log 2>&1; then \
-	  $(@D)/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
-	    $(call COV_FILE,$(@D)/run.dat) > $(@D)/run.log 2>&1; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(@D)/run.log | tail -n 1); \
-	  run_passed=$${line%% passed*}; run_failed=$${line##*, }; run_failed=$${run_failed%% failed}; \
-	  if [ -z "$$line" ]; then \
-	    echo "0 1 (no result in $(@D)/run.log)"; \
-	  elif grep -qE 'Assertion failed|%Error' $(@D)/run.log; then \
-	    echo "$$run_passed $$((run_failed + 1)) (assertion in $(@D)/run.log)"; \
-	  $(if $(COVERAGE),elif [ ! -s $(@D)/run.dat ]; then echo "$$run_passed $$((run_failed + 1)) (no coverage data)";) \
-	  else \
-	    echo "$$run_passed $$run_failed"; \
-	  fi; \
-	else \
-	  echo "0 1 (build failed, see $(@D)/build.log)"; \
-	fi > $@
-
-clean:
-	rm -rf $(BUILD)
+BUILDS  := z128_a8 z16_a8 z32_a8 z64_a8 z256_a8 z128_a7 z128_a9
+TOP     := tb_kvr_rot
+SOURCES := $(CURDIR)/tb.vlt $(RTL)/kvr_pkg.sv $(RTL)/kvr_rot.sv $(CURDIR)/tb_kvr_rot.sv

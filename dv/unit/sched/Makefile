@@ -2,16 +2,7 @@
 # Makefile : kvr_sched unit testbench
 # -----------------------------------------------------------------------------
 
-SHELL := bash
-ROOT  := $(abspath ../../..)
-BUILD ?= $(ROOT)/build/sched
-RTL   ?= $(ROOT)/rtl
-
-# COVERAGE=1 instruments the RTL, and each run writes a .dat file beside its
-# log. A run without its data file counts as one failure.
-COVERAGE ?=
-COV_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user $(ROOT)/dv/coverage/cov.vlt)
-COV_FILE  = $(if $(COVERAGE),+verilator+coverage+file+$(1))
+include ../unit.mk
 
 # Runs as zmax:test:seed:chk_latency:flip_latency:extra plusargs
 RUNS := \
@@ -38,74 +29,19 @@ RUNS := \
   32:et:15:0:1: \
   32:share:16:4:4:
 
-ZMAXES := 128 32
+# Builds named z<ZMax>, cases named <test>_s<seed>
+run_case = z$(word 1,$(1))/$(word 2,$(1))_s$(word 3,$(1))
+run_of   = $(foreach run,$(RUNS),$(if $(filter $(1),$(call run_case,$(subst :, ,$(run)))),$(subst :, ,$(run))))
+run_args = +test=$(word 2,$(1)) +chk_latency=$(word 4,$(1)) +flip_latency=$(word 5,$(1)) \
+  $(subst +, +,$(word 6,$(1)))
 
-VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-DECLFILENAME \
-  --x-assign unique --x-initial unique -O2 -j 0 \
-  -I$(RTL) --top-module tb_kvr_sched
-
-SOURCES := tb.vlt \
-  $(RTL)/kvr_pkg.sv \
-  $(RTL)/kvr_ram_pkg.sv \
-  $(RTL)/kvr_ram_flops.sv \
-  $(RTL)/kvr_ram_macro.sv \
-  $(RTL)/kvr_ram_tiled.sv \
-  $(RTL)/kvr_ram_1r1w.sv \
-  $(RTL)/kvr_ram_1rw.sv \
-  $(RTL)/kvr_icg.sv \
-  $(RTL)/kvr_sched_fetch.sv \
-  $(RTL)/kvr_sched_issue.sv \
-  $(RTL)/kvr_sched_wback.sv \
-  $(RTL)/kvr_sched_verdict.sv \
-  $(RTL)/kvr_sched.sv \
+BUILDS     := z128 z32
+CASES      := $(foreach run,$(RUNS),$(call run_case,$(subst :, ,$(run))))
+case_args   = $(call seed_args,$(2)) $(call run_args,$(call run_of,$(1)/$(2)))
+ECHO_LINES := ^perf:
+TOP        := tb_kvr_sched
+SOURCES    := $(CURDIR)/tb.vlt \
+  $(addprefix $(RTL)/,kvr_pkg.sv kvr_ram_pkg.sv kvr_ram_flops.sv kvr_ram_macro.sv \
+    kvr_ram_tiled.sv kvr_ram_1r1w.sv kvr_ram_1rw.sv kvr_icg.sv kvr_sched_fetch.sv \
+    kvr_sched_issue.sv kvr_sched_wback.sv kvr_sched_verdict.sv kvr_sched.sv) \
   $(CURDIR)/tb_kvr_sched.sv
-
-.PHONY: test build clean
-
-# =============================================================================
-# Builds
-# =============================================================================
-
-build: $(foreach z,$(ZMAXES),$(BUILD)/z$(z)/tb)
-
-$(BUILD)/z%/tb: $(SOURCES)
-	@mkdir -p $(@D)
-	@verilator $(VERILATOR_FLAGS) $(COV_FLAGS) +define+KVR_ZMAX=$* -Mdir $(@D) -o tb $(SOURCES) \
-	  > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
-
-# =============================================================================
-# Runs
-# =============================================================================
-
-# A run that crashes, trips an assertion or prints no summary line counts as
-# one failure.
-test: build
-	@passed=0; failed=0; \
-	for run in $(RUNS); do \
-	  IFS=: read -r zmax name seed chk flip extra <<< "$$run"; \
-	  tag="z$$zmax $$name seed $$seed"; \
-	  log=$(BUILD)/z$$zmax/$$name-$$seed.log; \
-	  $(BUILD)/z$$zmax/tb +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$name +seed=$$seed \
-	    +chk_latency=$$chk +flip_latency=$$flip $${extra//+/ +} \
-	    $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1; \
-	    $(if $(COVERAGE),if [ ! -s $${log%.log}.dat ]; then echo "$$tag: no coverage data"; failed=$$((failed + 1)); fi;) \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
-	  grep -E '^perf:' $$log || true; \
-	  if [ -n "$$line" ]; then \
-	    echo "$$tag: $$line"; \
-	    passed=$$((passed + $${line%% passed*})); \
-	    run_failed=$${line##*, }; failed=$$((failed + $${run_failed%% failed})); \
-	    if grep -qE 'Assertion failed|%Error' $$log; then \
-	      echo "$$tag: assertion or runtime error, see $$log"; \
-	      failed=$$((failed + 1)); \
-	    fi; \
-	  else \
-	    echo "$$tag: no result, see $$log"; \
-	    failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
-
-clean:
-	rm -rf $(BUILD)
