@@ -688,15 +688,17 @@ Counter wrap at 2^32                        Needs 2^32 events. Proved on
 Reset in mid-run in the unit testbenches    Reset under traffic is run at the
                                             top level (``reset_traffic``)
 Coverage of the parameter builds            Measured at the default build only
-Gate-level cases on the routed netlist of   Its layout had not finished
-the released RTL
+Gate-level cases beyond two                 The release asks for one case on
+                                            the netlist, and every case runs on
+                                            the RTL
 ==========================================  =====================================
 
-The gate-level checks ran on the routed netlist of the RTL just before the
-registered input ready (``make bps-gate-smoke``: ``worked_example`` and
+The gate-level checks ran on the routed netlist of ``make bps-pnr`` for the
+released RTL (``make bps-gate-smoke``: ``worked_example`` and
 ``quarter_slips`` bit-exact, ``make bps-gate-xcheck``: every control output
-known for 400 cycles after reset) and on the synthesized netlist of the
-released RTL, and passed each time.
+known for 400 cycles after reset) and passed. They also passed on the routed
+netlist of the earlier run without the hold margin and on the synthesized
+netlist.
 
 11. Formal proofs
 =================

@@ -152,10 +152,12 @@ flow's `BLOCKS` rules, and then `kvr_top` at ZMax 32 with it as a macro, from
 the same SDC. The block's power grid ends on M5 and its signals route on M2
 to M5, so the top's grid and wires pass over it on M6 and above. The whole
 design did not fit the router's memory as one block (known issues), and the
-hierarchy keeps every cell and wire of it in the layout. Both levels use 50%
-utilization at an aspect ratio of 1 with a 2 um margin. The flat runs used
-40%, which gave a core of 55,610 square micrometres at ZMax 32. The placement
-density of 0.60 is the platform default. The macro halo is 2 um
+hierarchy keeps every cell and wire of it in the layout. The block uses 50%
+utilization and the top 60%, which counts the block as used area, at an
+aspect ratio of 1 with a 2 um margin. The flat runs used 40%, which gave a
+core of 55,610 square micrometres at ZMax 32. Kinvara-BPS uses 45%. The
+placement density of 0.60 is the platform default. Hold is repaired to a
+margin of 20 ps (known issues of Kinvara-BPS). The macro halo is 2 um
 instead of the platform's 10 um, because a 10 um ring around each macro would
 block most of the core. Spare macro data columns repeat the data bits rather
 than taking tie cells. The register-file write masks are tied to 1. Driven
@@ -428,12 +430,10 @@ The block's targets are listed below. `make ci` runs `bps-lint`, `bps-elab`,
 ## Release 1.0
 
 Release 1.0 of Kinvara-BPS has every feature of the Kinvara-BPS Interface
-Specification and meets its throughput, accuracy and cell targets. It misses one release criterion of the
-specification, which the known issues list with its best figure. The layout
-of the released RTL has not finished, while the layout of the RTL just before
-the registered input ready met every criterion (every net routed, no router
-DRC violation and no negative setup or hold slack at WC and BC), and both
-gate-level checks passed on that routed netlist.
+Specification and meets its throughput, accuracy and cell targets and every
+release criterion of the specification. Its layout routes every net with no
+router DRC violation and no negative setup or hold slack at WC and BC, and
+both gate-level checks pass on the routed netlist.
 
 ## Measured results
 
@@ -449,10 +449,11 @@ The following table lists the targets and the make target that measured each.
 | Cover points of the Kinvara-BPS Test Plan hit                 | all             | all             | `make bps-coverage`, `make bps-test` |
 | Flow and register properties proved by k-induction            | all             | 14 of 14 tasks  | `make bps-formal`   |
 | Mutants killed, proved equivalent or waived                   | all             | 42 of 42        | `make bps-mutants`  |
-| Router DRC violations and unrouted nets after routing         | 0 and 0         | 0 and 0 of 28,630 | `make bps-pnr`, RTL before the input hold |
-| Worst setup and hold slack after routing at WC and BC         | at least 0      | +1,392 ps and +1.5 ps | `make bps-pnr`, RTL before the input hold |
-| Top-level cases bit-exact on the routed netlist               | pass            | 2 of 2          | `make bps-gate-smoke`, same layout |
-| Control outputs known for 400 cycles after reset              | pass            | pass            | `make bps-gate-xcheck`, same layout |
+| Router DRC violations and unrouted nets after routing         | 0 and 0         | 0 and 0 of 30,623 | `make bps-pnr`   |
+| Worst setup and hold slack after routing at WC                | at least 0      | +1,332.5 ps and +55.7 ps | `make bps-pnr` |
+| Worst setup and hold slack after routing at BC                | at least 0      | +2,144.6 ps and +13.6 ps | `make bps-pnr` |
+| Top-level cases bit-exact on the routed netlist               | pass            | 2 of 2          | `make bps-gate-smoke` |
+| Control outputs known for 400 cycles after reset              | pass            | pass            | `make bps-gate-xcheck` |
 
 The floating-point BPS fails 9.998e-3 of the 262,144 symbols of 64 bursts at
 22.55 dB with a linewidth-symbol-time product of 2e-5, and the RTL fails
@@ -480,19 +481,14 @@ hierarchical figures of the other units are of the RTL before that change.
 Every item below has a line and a reason. None is a known data corruption or
 hang.
 
-- The layout of the released RTL, which adds the registered input ready and
-  its hold (352 cells in the ingest unit), has not finished. Its run stopped
-  at 80% of the second detailed-routing pass with 1,994 violations, after
-  6,719 in the first pass, and it had +1,289 ps of setup and +3.2 ps of hold
-  slack after global routing. It is the release criterion that is missed. The layout of the RTL just before that change, from
-  the same settings (45% utilization, 0.60 density, 2 um macro halo, four
-  threads), routed all 28,630 nets with no DRC violation in five router
-  passes (5,583, 544, 283, 8 and 0 violations), with +1,392 ps of setup and
-  +1.5 ps of hold slack at the worst corner. Its router took 91 minutes and
-  9.3 GB. Both gate-level checks passed on that routed netlist, and on the
-  synthesized netlist of the released RTL. The hold margin of +1.5 ps is
-  thin, and the flow added 983 hold buffers in that run and 1,564 in the
-  release run.
+- The layout holds 31,763 cells in a core of 11,693 square micrometres, and
+  its router took 36 minutes and 10.1 GB on six threads. The flow adds 2,100
+  hold buffers, because it repairs hold to a margin of 20 ps. A run on the
+  same RTL without that margin routed every net with no DRC violation but
+  ended with -3.8 ps of hold slack at BC (-42.2 ps in all) on paths into
+  register-file macro pins, where the extraction after detailed routing took
+  a few picoseconds from the estimate after global routing. The BC hold
+  slack of +13.6 ps is the smallest margin of the layout.
 - The gate-level smoke build replaces the sequential cells of the netlist by
   the simple models of `dv/gate/asap7_seq_cells.v`, because Verilator passes
   data through two of the library's flop models on one clock edge, and fails
