@@ -36,6 +36,10 @@ KVR_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 
 export CORE_UTILIZATION ?= 50
 
+# Clock insertion delay of the block, estimated from the hold slack of its
+# input paths after clock tree synthesis, which moves its port delays
+export KVR_PORT_LATENCY ?= 450
+
 # =============================================================================
 # Power and routing
 # =============================================================================
