@@ -262,18 +262,30 @@ hang.
   and the tie cells remain a suspect. The macro LEF pins sit on M4 tracks after placement, which rules out
   a grid mismatch. The 2 um macro halo, the 0.60 density and the
   `ICGx1` clock-gate cell, which the platform lists as dont-use, are not
-  ruled on by a DRC count. `make pnr` now builds the layout hierarchically,
-  with `kvr_cnu` (the lanes and the record memories) laid out first as a hard
-  block from `syn/kvr_cnu/config.mk` and `kvr_top` at 50% utilization with it
-  as a macro. Its first stages were run alone on the block. Synthesis of
-  `kvr_cnu` at ZMax 32 from `syn/kvr_cnu/config.mk` gives 32,758 cells and
-  22 macros (8 `fakeregfile_128x64`, 14 `fakeregfile_32x46`) with +1,420.7 ps
-  of setup slack before placement, and its floorplan stage gives a core of
-  16,824 square micrometres at 50.4% utilization with every macro placed and
-  the block's grid ending on M5. Placement and routing of the block and every
-  stage of the top have not been run, so the layout has no routed figures.
-  Scaled from the Kinvara-BPS layout, the block should need 12 to 14 GB in the
-  router, so it is not split into two half-lane blocks.
+  ruled on by a DRC count.
+- The hierarchical layout of `make pnr`, with `kvr_cnu` (the lanes and the
+  record memories) laid out first as a hard block, did not get past clock
+  tree synthesis of the block in two runs, so the layout criteria of a
+  release are still not met, and the top and the gate-level checks of its
+  routed netlist were not run. The block synthesizes at ZMax 32 to 32,780
+  cells and 22 macros (8 `fakeregfile_128x64`, 14 `fakeregfile_32x46`) with
+  +1,420.7 ps of setup slack before placement, and its floorplan gives a core
+  of 16,824 square micrometres at 50.4% utilization with every macro placed
+  and its grid ending on M5. In the first run 1,812 endpoints failed hold
+  after clock tree synthesis by up to 427 ps, most of them on paths from the
+  block's ports, which were timed like ports of the chip. The block's port
+  delays now assume that the top's clock arrives 450 ps late
+  (`KVR_PORT_LATENCY` in `syn/kvr_cnu/config.mk`). In the second run 1,443
+  endpoints failed by up to 175 ps, and the hold repair stopped at its limit
+  of 20% of the cells (7,291 buffers) with -24.4 ps left. The cause is the
+  block's clock tree, whose insertion delay runs from 276 ps at the
+  clock-gated flops of the lanes to 718 ps at ungated flops (441 ps of skew,
+  measured after clock tree synthesis without repair), so port and reset
+  paths into the late flops fail hold. The `-balance_levels` option of the
+  clock tree synthesis is obsolete in this OpenROAD and changed nothing.
+  Balancing the gated and ungated branches of the tree is the next step.
+  Scaled from the Kinvara-BPS layout, the block should need 12 to 14 GB in
+  the router, so it is not split into two half-lane blocks.
 - Technology mapping runs without a delay target for both blocks, because the
   flow looks for the clock period in the SDC with a pattern that does not match
   its `create_clock` line, which takes the period from a variable. Both
