@@ -134,11 +134,11 @@ that machine do not represent an idle one and are not given.
 | `params`                     | 542 s          |
 | Total                        | 5,909 s        |
 
-`.ci/run` with every Kinvara-BPS target took 2,649 s (44 minutes) on a clean
-clone with an empty HOME on the eight-core machine, with 169 minutes of user
-and 14 minutes of system time, while a layout ran beside it on four threads.
-It has not been timed on two cores. Its processor time alone gives at least
-92 minutes there, against the limit of 100 minutes. The mutant runs of
+`.ci/run` with every Kinvara-BPS target took 4,805 s (80 minutes) on two
+cores of the eight-core machine (`taskset -c 0,1`, so `JOBS=2`), on a clean
+clone with an empty HOME, against the limit of 100 minutes. It used 144
+minutes of user and 11 minutes of system time. A layout ran on the other six
+cores during its first 57 minutes. The mutant runs of
 Kinvara-BPS build each copy anew but share the generated cases, which do not
 depend on the RTL, and a copy stops at its first failed case.
 
@@ -333,11 +333,9 @@ hang.
   three frames accepted behind a held output from the release of a channel
   slot at the end of its frame's final pass (the Kinvara-LDPC Architecture,
   section 6.3), because the interface fixes only the lower bound.
-- The CI time on two cores is an estimate from the processor time of the
-  eight-core run (at least 92 minutes against a limit of 100), not a
-  measurement, because a two-core run takes longer than the time that was
-  left for it. `coverage` and `mutants` take most of it. The top-level cases
-  run about twice as slowly in the coverage build as in the plain one.
+- The CI takes 80 of its 100 minutes on two cores (build and test above).
+  `coverage` and `mutants` take most of it, and the top-level cases run about
+  twice as slowly in the coverage build as in the plain one.
 - No top-level case reaches a counter wrap at 2^32, because the counters
   are read-only and about 10^10 bus cycles would be needed.
 - `test_access_timing` checks the one-cycle bound on host accesses to the
