@@ -2713,18 +2713,30 @@ def single_access(case, rng, kind, in_use, spare):
     return 2
 
 
+def timing_jobs(case, frame, count):
+    """Queues count jobs on one frame and returns their numbers."""
+    jobs = [case.submit(0, TIMING_CAP, False, resp=OKAY) for _ in range(count)]
+    case.attach(jobs, [frame] * len(jobs))
+    numbers = [case.jobs.index(job) for job in jobs]
+    for job in jobs:
+        case.queue_job(job)
+    return numbers
+
+
+def access_in_decode(case, rng, number, percent, reference, kind, in_use, spare):
+    """One access or pair that waits for a point of the decode and is counted."""
+    case.emit(f'decwait {number} {percent} {reference}')
+    made = single_access(case, rng, kind, in_use, spare)
+    case.emit(f'decaccess {number} {made}')
+
+
 def timed_accesses(case, rng, frame, in_use, spare):
     """Decodes with one access each under traffic, against a quiet one."""
     gap, stall = ACCESS_TRAFFIC
     case.emit(f'traffic {gap} {stall}')
     kind = 0
     for _ in range(ACCESS_GROUPS):
-        jobs = [case.submit(0, TIMING_CAP, False, resp=OKAY)
-                for _ in range(ACCESS_PER_GROUP)]
-        case.attach(jobs, [frame] * len(jobs))
-        numbers = [case.jobs.index(job) for job in jobs]
-        for job in jobs:
-            case.queue_job(job)
+        numbers = timing_jobs(case, frame, ACCESS_PER_GROUP)
         reference = numbers[0]
 
         # The first access of a group comes as its decode starts, while the
@@ -2733,9 +2745,7 @@ def timed_accesses(case, rng, frame, in_use, spare):
             percent = 0
             if position != 0:
                 percent = int(rng.integers(1, ACCESS_LATEST + 1))
-            case.emit(f'decwait {number} {percent} {reference}')
-            made = single_access(case, rng, kind % 5, in_use, spare)
-            case.emit(f'decaccess {number} {made}')
+            access_in_decode(case, rng, number, percent, reference, kind % 5, in_use, spare)
             kind += 1
         for number in numbers[1:]:
             case.emit(f'decwithin {number} {reference}')
@@ -2768,12 +2778,7 @@ def several_accesses(case, rng, frame, in_use, spare):
 
     # A quiet job at each end, the last one only to send a frame during the
     # dense decode
-    jobs = [case.submit(0, TIMING_CAP, False, resp=OKAY)
-            for _ in range(len(totals) + 2)]
-    case.attach(jobs, [frame] * len(jobs))
-    numbers = [case.jobs.index(job) for job in jobs]
-    for job in jobs:
-        case.queue_job(job)
+    numbers = timing_jobs(case, frame, len(totals) + 2)
     reference = numbers[0]
     timed = numbers[1:-1]
 
@@ -2786,9 +2791,7 @@ def several_accesses(case, rng, frame, in_use, spare):
         else:
             windows = access_windows(rng, total, position == 0)
         for percent, kind in windows:
-            case.emit(f'decwait {number} {percent} {reference}')
-            made = single_access(case, rng, kind, in_use, spare)
-            case.emit(f'decaccess {number} {made}')
+            access_in_decode(case, rng, number, percent, reference, kind, in_use, spare)
     for number in timed:
         case.emit(f'decwithin {number} {reference}')
     case.drain()
