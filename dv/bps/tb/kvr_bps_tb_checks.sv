@@ -258,6 +258,11 @@ module kvr_bps_tb_checks #(
     r_valid_q <= rst_ni && s_axil_rvalid;
   end
 
+  // A write with an OKAY response acts at the edge that raises the response
+  logic write_okay_acts;
+
+  assign write_okay_acts = s_axil_bvalid && !b_valid_q && s_axil_bresp == 2'b00;
+
   // ===========================================================================
   // Cover points
   // ===========================================================================
@@ -562,7 +567,6 @@ module kvr_bps_tb_checks #(
       start_q      <= 1'b0;
       held_start_q <= '0;
     end else begin
-      logic            write_acts;
       logic            accept;
       logic            held;
       logic            first;
@@ -571,17 +575,16 @@ module kvr_bps_tb_checks #(
       int unsigned     half_now;
       int unsigned     half_end;
       longint unsigned taken;
-      write_acts = s_axil_bvalid && !b_valid_q && s_axil_bresp == 2'b00;
       accept     = s_axis_tvalid && s_axis_tready;
       held       = accept && s_axis_tuser && in_open;
       first      = accept && (s_axis_tuser || !in_open);
       held_start = hold_open && now == hold_start;
       read_rises = s_axil_rvalid && !r_valid_q;
-      half_now   = (write_acts && write_addr_q == AddrHalfWindow) ? limit_half(write_data_q)
-                                                                : half_live;
+      half_now   = (write_okay_acts && write_addr_q == AddrHalfWindow)
+                 ? limit_half(write_data_q) : half_live;
 
       // Run-time writes against a held start beat
-      if (write_acts && is_runtime(write_addr_q)) begin
+      if (write_okay_acts && is_runtime(write_addr_q)) begin
         hit(CoverSameWriteHeld, held);
         hit(CoverWriteDuringHold, hold_open && now > hold_transfer && now <= hold_start);
       end
@@ -665,22 +668,20 @@ module kvr_bps_tb_checks #(
       status_model <= '0;
       enable_model <= '0;
     end else begin
-      logic       write_acts;
       logic [2:0] sets;
       logic [2:0] status_now;
       logic [2:0] enable_now;
       logic       irq_due;
-      write_acts = s_axil_bvalid && !b_valid_q && s_axil_bresp == 2'b00;
       sets       = {framing_q, event_fill + arriving_q > EventDepth, slip_q};
 
       status_now = status_model;
       enable_now = enable_model;
-      if (write_acts && write_addr_q == AddrStatus[7:2]) status_now &= ~write_data_q[2:0];
-      if (write_acts && write_addr_q == AddrEnable[7:2]) enable_now = write_data_q[2:0];
+      if (write_okay_acts && write_addr_q == AddrStatus[7:2]) status_now &= ~write_data_q[2:0];
+      if (write_okay_acts && write_addr_q == AddrEnable[7:2]) enable_now = write_data_q[2:0];
       status_now |= sets;
       irq_due = (status_now & enable_now) != 0;
 
-      hit(CoverSameEnableSet, write_acts && write_addr_q == AddrEnable[7:2]
+      hit(CoverSameEnableSet, write_okay_acts && write_addr_q == AddrEnable[7:2]
           && (sets & ~status_model) != 0);
       if (irq_o !== irq_due && !irq_failed) begin
         kvr_tb_pkg::check_fail($sformatf(
