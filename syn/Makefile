@@ -28,7 +28,7 @@ ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
 .PHONY: synth synth-flat synth-units report pnr pnr-blocks pnr-top pnr-report pnr-drc check-flow \
-        bps-synth bps-pnr bps-pnr-report bps-pnr-drc
+        bps-synth bps-pnr bps-pnr-report bps-pnr-drc frm-synth
 
 # One flow run at a time, for memory
 .NOTPARALLEL:
@@ -151,3 +151,20 @@ bps-pnr-report:
 bps-pnr-drc: check-flow
 	$(ORFS_BPS) run RUN_SCRIPT=$(SYN)/instances.tcl RUN_LOG_NAME_STEM=5_instances
 	$(PYTHON) $(SYN)/report.py drc --reports $(BPS_REPORTS)
+
+# =============================================================================
+# Kinvara-FRM synthesis and timing
+# =============================================================================
+
+FRM_FLOW_DIR := asap7/kvr_frm_top/base
+
+ORFS_FRM = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(SYN)/frm_config.mk WORK_HOME=$(BUILD) NUM_CORES=$(CORES)
+
+frm-synth: check-flow
+	$(ORFS_FRM) synth
+	$(ORFS_FRM) run RUN_SCRIPT=$(SYN)/timing.tcl RUN_LOG_NAME_STEM=1_synth_timing
+	$(ORFS_FRM) WORK_HOME=$(UNITS) SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE) \
+	  $(UNITS)/results/$(FRM_FLOW_DIR)/1_2_yosys.v
+	$(PYTHON) $(SYN)/report.py synth --top kvr_frm_top --reports $(BUILD)/reports/$(FRM_FLOW_DIR) \
+	  --units $(UNITS)/reports/$(FRM_FLOW_DIR)

@@ -26,6 +26,8 @@ UNITS = {
                 "kvr_sched_verdict", "kvr_wram", "kvr_top"),
     "kvr_bps_top": ("kvr_bps_csr", "kvr_bps_ingest", "kvr_bps_metric", "kvr_bps_window",
                     "kvr_bps_track", "kvr_bps_derot", "kvr_bps_egress", "kvr_bps_top"),
+    "kvr_frm_top": ("kvr_frm_csr", "kvr_frm_tx", "kvr_frm_switch", "kvr_frm_lane",
+                    "kvr_frm_deskew", "kvr_frm_deframe", "kvr_frm_egress", "kvr_frm_top"),
 }
 
 # Slack in picoseconds may differ from the flow's own figure by rounding
