@@ -235,10 +235,20 @@ LOCKED      A found pattern (at most 3 bit errors) clears the miss count.
             counts a lock loss in LOCK_LOSSES and sets STATUS.LOCK_LOST.
 ==========  ===================================================================
 
+After reset or enable the first received word only fills the window, so the
+search starts with the second word. After a miss that returns the lane to
+HUNT, the search starts with the next word, and the window that held the
+missed row 0 is not searched. The offset of a new match applies from the word
+after the matched row 0.
+
 A locked lane reads its number from the marker at row 1 when LANE equals the
-complement of LANE_N. The first such marker after lock sets the number. A
-different number replaces it only when two consecutive agreeing markers name
-it. The number is cleared when the lane leaves LOCKED.
+complement of LANE_N, also in a frame whose row 0 was missed. The first such
+marker after lock sets the number. A different number replaces it only when
+the agreeing markers of two consecutive frames name it, and a marker that
+does not agree, or repeats the current number, cancels a pending change. The
+number is cleared when the lane leaves LOCKED. LANE_STATUS.OFFSET keeps the
+last offset found, also while hunting, and NUMBER reads 0 while no number is
+known. Both read 0 after reset and after RX_EN is cleared.
 
 6.3 Deskew
 ----------
@@ -247,8 +257,11 @@ The receiver aligns the lanes when every lane is locked and the lane numbers
 are distinct and below L. From that cycle, each lane writes its words into its
 own store of ``DeskewDepth`` words, starting with its next row 0. The skew of
 a lane is the number of words it has written before the last lane writes its
-row 0. When a skew exceeds ``DeskewDepth``/2, the stores are emptied, SKEW_ERRORS
-increments and the receiver tries again at the next row 0 of every lane.
+row 0. As soon as a lane has written more than ``DeskewDepth``/2 words while
+another lane has not written its row 0, the stores are emptied, SKEW_ERRORS
+increments and the receiver tries again from the next row 0 of every lane
+after that cycle. LANE_STATUS.SKEW then shows ``DeskewDepth``/2 + 1 for the
+lane that went over.
 Otherwise the lanes are aligned (RX_STATE.ALIGNED). From then on, whenever
 every store holds a word, one word leaves each store in the same cycle and the
 row is passed on in the order of the lane numbers.
@@ -256,7 +269,8 @@ row is passed on in the order of the lane numbers.
 The row 0 flag of every stored word comes from the lane's word count, never
 from a pattern match. Alignment is lost when a row leaves with the row 0 flag
 set on some lanes and not on others, when any lane leaves LOCKED or changes
-its number, or when a word finds its store full. A loss increments
+its number, or when a word finds its store full, even in a cycle in which
+the store is read. A row with unequal flags is not delivered. A loss increments
 ALIGN_LOSSES, sets STATUS.ALIGN_LOST, ends the frame in progress without
 delivering its remaining rows, and starts the alignment again.
 
@@ -307,12 +321,17 @@ Rule   Condition                                       Frame mode
                                                        increments and
                                                        STATUS.MISMATCH is
                                                        set
-3      No overhead is good and E is known              E
+3      No overhead is good, E is known, and no         E
+       accepted mode is held without a schedule
 4      E is known                                      Unknown: dropped as in
                                                        section 6.4
 5      E is unknown                                    None: not delivered,
                                                        not counted
 =====  ==============================================  =====================
+
+Rule 3 does not apply between an accept and the schedule of section 8.3,
+because the far end may already be counting down and a frame without a good
+overhead could be its switch frame. Such a frame is dropped by rule 4.
 
 The mode of a frame dropped for its alignment word is E. After alignment,
 the first frame with a mode is the first frame delivered, so the frames of a
@@ -380,8 +399,14 @@ is set.
 
 A host switches the transmit direction to mode m by writing m to SWITCH. The
 write is refused when any of the following holds in the cycle in which it is
-served: TX_EN is 0, a request or countdown is running, entry m is 0, or m is
-the transmit mode. A refused write is answered with SLVERR, increments
+served: TX_EN is 0, a request or countdown is running, entry m is 0, m is
+the transmit mode, or the last request has not been answered. A request is
+answered when a read overhead has carried ACK accept or refuse with ACK_ID
+equal to its REQ_ID since it started. Because REQ_ID has one bit, a new
+request could otherwise take a late answer to the request before the last
+one. TX_STATE.ANSWERED shows the condition. Setting TX_EN marks the last
+request as answered, which is the way out when the far end never read it. A
+refused write is answered with SLVERR, increments
 REFUSED_WRITES and sets STATUS.REFUSED.
 
 An accepted write toggles REQ_ID and captures REQ_MODE = m and REQ_ROWS =
@@ -398,8 +423,11 @@ overhead of every frame of the local transmitter until it is replaced. After
 an accept, the entry is protected as the accepted mode. The answer returns to
 none, and the accepted mode is released, when two read overheads with REQ = 0
 have arrived since the last one with REQ = 1. Frames whose overhead is not
-read do not count. The accepted mode is also released when the receive mode
-switches to it.
+read do not count. The accepted mode is also released when a frame is decided in it. The
+accepted mode is the mode of the current answer, so a refuse releases it and
+a new accept replaces it. A loss of alignment keeps the answer and the
+accepted mode. In a read overhead with REQ = 0, REQ_ID, REQ_MODE and REQ_ROWS
+are ignored, and with ACK = none, ACK_ID and ACK_MODE are ignored.
 
 8.3 Countdown and schedule
 --------------------------
@@ -425,9 +453,11 @@ a loss of alignment.
 8.4 End of a request
 --------------------
 
-A read overhead with ACK = refuse for the running request ends it. So does
-the timeout: when T frames (SWITCH_CFG.TIMEOUT) have been sent with REQ = 1
-and no accept has been taken, the next frame carries REQ = 0. Either way
+A read overhead with ACK = refuse, ACK_ID equal to REQ_ID and ACK_MODE equal
+to REQ_MODE ends the running request. So does the timeout: when T frames
+(SWITCH_CFG.TIMEOUT) have been sent with REQ = 1 and no accept has been taken
+before the row 0 of the next frame is transferred, that frame carries REQ =
+0. Either way
 FAILED_SWITCHES increments, STATUS.SWITCH_FAIL is set and the transmit mode
 is unchanged. An accept for the request that arrives after its end is
 ignored, and the next request carries the other REQ_ID.
@@ -439,16 +469,17 @@ An entry is protected while it is the transmit mode (TX_EN at 1), the
 requested mode of a running request or countdown, the receive mode, the
 scheduled mode or the accepted mode. An entry is also protected while the
 receiver evaluates an overhead that names it in MODE or REQ_MODE, from the
-cycle in which the entry is compared until the frame's decision takes
-effect. A write to a protected entry is refused as in section 8.1. Every
+cycle in which the entry is compared up to and including the cycle in which
+the receive mode, answer, accepted mode and schedule that the overhead causes
+are registered. A write to a protected entry is refused as in section 8.1. Every
 other entry can be rewritten while traffic runs, with effect from the next
 cycle. PROTECT shows the protected entries.
 
-A write to an entry and a comparison of the same entry in the same cycle
-never split: either the write is refused, or the comparison reads the old
-value and the frame is decided before the new value can be seen. The order
-between a write and an evaluation is free in the cycles around it, and a
-testbench must accept a refused write there.
+A write served in a cycle in which the same entry is compared is refused.
+A write served before the comparison lands, and the comparison reads the new
+value. Which cycle of a frame holds the comparison is not given, so a
+testbench must accept a refused write in the cycles around the overhead rows
+of a frame that names the entry.
 
 9. Registers
 ============
@@ -472,7 +503,7 @@ Offset      Register        Access  Reset       Description
 0x18        SWITCH          WO      \-          Switch request, reads 0
 0x1C        STATUS          W1C     0x00000000  Sticky status
 0x20        IRQ_ENABLE      RW      0x00000000  Interrupt enable per STATUS bit
-0x24        TX_STATE        RO      0x00000000  Transmit protocol state
+0x24        TX_STATE        RO      0x00008000  Transmit protocol state
 0x28        RX_STATE        RO      0x00000000  Receive state
 0x2C        PROTECT         RO      0x00000000  Protected table entries
 0x30-0x4C   MODE_TABLE[m]   RW      0x00000000  P of mode m, 0 for empty
@@ -535,6 +566,7 @@ TX_STATE        [5:4]    STATE         0 idle, 1 request, 2 countdown
 TX_STATE        [10:8]   REQ_MODE      Mode of the running request
 TX_STATE        [11]     REQ_ID        REQ_ID of the last request
 TX_STATE        [14:12]  CD            CD of the next frame
+TX_STATE        [15]     ANSWERED      The last request was answered
 RX_STATE        [2:0]    RX_MODE       Mode of the last decided frame
 RX_STATE        [3]      MODE_VALID    RX_MODE is known
 RX_STATE        [4]      ALIGNED       Lanes aligned
@@ -621,9 +653,9 @@ Enable    Effect of clearing it
 TX_EN     ``line_tx_valid_o`` and ``s_axis_tready`` are 0 from the next
           cycle. The input FIFO is emptied. A running request or countdown
           ends with no event. REQ_ID keeps its value.
-RX_EN     Every lane returns to HUNT, and the deskew stores, the frame in
-          progress, the receive mode, the answer, the accepted mode and the
-          schedule are cleared, with no loss counted. Received words are
+RX_EN     Every lane returns to HUNT, and the deskew stores, LANE_STATUS, the
+          frame in progress, the receive mode, the answer, the accepted mode
+          and the schedule are cleared, with no loss counted. Received words are
           ignored while RX_EN is 0. The output FIFO is emptied, except the
           beat presented on ``m_axis``, which stays until it is transferred.
 ========  ====================================================================

@@ -1,0 +1,483 @@
+-- -----------------------------------------------------------------------------
+-- frm_switch.m : FEC-mode switch messages between two ends
+-- -----------------------------------------------------------------------------
+
+-- =============================================================================
+-- Sizes
+-- =============================================================================
+
+const
+  NumModes  : 2;
+  MaxRows   : 2;
+  Depth     : 1;
+  Countdown : 2;
+  Timeout   : 3;
+  Writes    : 1;
+  Losses    : 1;
+  Requests  : 3;
+
+  -- Setting these false gives the specification as written, which fails. The
+  -- first keeps rule 3 from deciding a frame while an accept is held and no
+  -- schedule exists. The second refuses a request until an answer to the
+  -- previous one has been read, so no answer of an older request with the
+  -- same REQ_ID is left on the line.
+  HoldRule3    : true;
+  AnsweredOnly : true;
+
+-- =============================================================================
+-- Types
+-- =============================================================================
+
+type
+  Side    : scalarset(2);
+  Mode    : 0 .. NumModes - 1;
+  Rows    : 0 .. MaxRows;
+  Ack     : enum { AckNone, AckAccept, AckRefuse };
+  TxState : enum { TxIdle, TxRequest, TxCountdown };
+  Arrival : enum { Read, Bad };
+
+  Frame : record
+    mode      : Mode;
+    rows      : Rows;
+    req       : boolean;
+    req_id    : boolean;
+    req_mode  : Mode;
+    req_rows  : Rows;
+    cd        : 0 .. Countdown;
+    ack       : Ack;
+    ack_id    : boolean;
+    ack_mode  : Mode;
+    -- ghost
+    live_req  : boolean;
+    live_ack  : boolean;
+  end;
+
+  Channel : record
+    count : 0 .. Depth;
+    slot  : array [0 .. Depth - 1] of Frame;
+  end;
+
+  Transmitter : record
+    mode     : Mode;
+    state    : TxState;
+    req_id   : boolean;
+    req_mode : Mode;
+    req_rows : Rows;
+    sent     : 0 .. Timeout;
+    cd       : 1 .. Countdown;
+    answered : boolean;
+  end;
+
+  Receiver : record
+    aligned    : boolean;
+    known      : boolean;
+    mode       : Mode;
+    sched      : boolean;
+    sched_mode : Mode;
+    sched_left : 1 .. Countdown;
+    ack        : Ack;
+    ack_id     : boolean;
+    ack_mode   : Mode;
+    accepted   : boolean;
+    acc_mode   : Mode;
+    idle_reads : 0 .. 2;
+    -- ghost
+    live_ack   : boolean;
+  end;
+
+var
+  table         : array [Side] of array [Mode] of Rows;
+  tx            : array [Side] of Transmitter;
+  rx            : array [Side] of Receiver;
+  link          : array [Side] of Channel;
+  period_sent   : array [Side] of boolean;
+  writes_left   : 0 .. Writes;
+  losses_left   : 0 .. Losses;
+  requests_left : 0 .. Requests;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
+function peer(s : Side) : Side;
+begin
+  for t : Side do
+    if t != s then return t; endif;
+  endfor;
+  return s;
+end;
+
+function protected(s : Side; m : Mode) : boolean;
+begin
+  return tx[s].mode = m
+       | (tx[s].state != TxIdle & tx[s].req_mode = m)
+       | (rx[s].known & rx[s].mode = m)
+       | (rx[s].sched & rx[s].sched_mode = m)
+       | (rx[s].accepted & rx[s].acc_mode = m);
+end;
+
+function confirms(s : Side; f : Frame; m : Mode) : boolean;
+begin
+  return f.mode = m & table[s][m] != 0 & f.rows = table[s][m];
+end;
+
+procedure push(s : Side; f : Frame);
+begin
+  link[s].slot[link[s].count] := f;
+  link[s].count := link[s].count + 1;
+end;
+
+procedure pop(s : Side);
+begin
+  for i := 0 to Depth - 1 do
+    if i + 1 < Depth then
+      link[s].slot[i] := link[s].slot[i + 1];
+    endif;
+  endfor;
+  undefine link[s].slot[Depth - 1];
+  link[s].count := link[s].count - 1;
+end;
+
+procedure end_request(s : Side);
+begin
+  tx[s].state := TxIdle;
+  undefine tx[s].req_mode;
+  undefine tx[s].req_rows;
+  undefine tx[s].sent;
+  undefine tx[s].cd;
+end;
+
+procedure release(s : Side);
+begin
+  rx[s].accepted := false;
+  undefine rx[s].acc_mode;
+end;
+
+procedure cancel_schedule(s : Side);
+begin
+  rx[s].sched := false;
+  undefine rx[s].sched_mode;
+  undefine rx[s].sched_left;
+end;
+
+-- =============================================================================
+-- Transmitter
+-- =============================================================================
+
+procedure send(s : Side);
+var f : Frame;
+begin
+  assert table[s][tx[s].mode] != 0 "transmit mode entry empty";
+
+  f.mode     := tx[s].mode;
+  f.rows     := table[s][tx[s].mode];
+  f.req      := tx[s].state != TxIdle;
+  f.cd       := 0;
+  if f.req then
+    f.req_id   := tx[s].req_id;
+    f.req_mode := tx[s].req_mode;
+    f.req_rows := tx[s].req_rows;
+    f.live_req := true;
+  endif;
+
+  f.ack := rx[s].ack;
+  if f.ack != AckNone then
+    f.ack_id   := rx[s].ack_id;
+    f.ack_mode := rx[s].ack_mode;
+    f.live_ack := rx[s].live_ack;
+  endif;
+
+  switch tx[s].state
+  case TxRequest:
+    tx[s].sent := tx[s].sent + 1;
+    if tx[s].sent = Timeout then
+      end_request(s);
+    endif;
+  case TxCountdown:
+    f.cd := tx[s].cd;
+    if tx[s].cd = 1 then
+      tx[s].mode := tx[s].req_mode;
+      end_request(s);
+    else
+      tx[s].cd := tx[s].cd - 1;
+    endif;
+  endswitch;
+
+  push(s, f);
+  period_sent[s] := true;
+  if forall t : Side do period_sent[t] endforall then
+    for t : Side do period_sent[t] := false; endfor;
+  endif;
+end;
+
+-- Answer fields of a read frame, taken by the local transmitter
+procedure take_answer(s : Side; f : Frame);
+begin
+  if f.ack = AckNone | f.ack_id != tx[s].req_id then
+    return;
+  endif;
+  tx[s].answered := true;
+
+  if tx[s].state = TxRequest & f.ack_mode = tx[s].req_mode then
+    if f.ack = AckRefuse then
+      end_request(s);
+    else
+      assert f.live_ack "countdown started on an accept of an earlier request";
+      tx[s].state := TxCountdown;
+      tx[s].cd := Countdown;
+      undefine tx[s].sent;
+    endif;
+  endif;
+end;
+
+-- =============================================================================
+-- Receiver
+-- =============================================================================
+
+procedure decide(s : Side; f : Frame; arrival : Arrival);
+var switching : boolean;
+    expect    : boolean;
+    expected  : Mode;
+    decided   : boolean;
+    mode      : Mode;
+    rule3     : boolean;
+begin
+  switching := false;
+  if rx[s].sched then
+    if rx[s].sched_left = 1 then
+      switching := true;
+    else
+      rx[s].sched_left := rx[s].sched_left - 1;
+    endif;
+  endif;
+
+  expect := rx[s].known | switching;
+  if switching then
+    expected := rx[s].sched_mode;
+  elsif rx[s].known then
+    expected := rx[s].mode;
+  endif;
+  rule3 := !HoldRule3 | !rx[s].accepted | rx[s].sched;
+
+  -- rules 1 to 5
+  decided := false;
+  if expect & arrival != Bad & confirms(s, f, expected) then
+    decided := true;  mode := expected;
+  elsif arrival = Read & confirms(s, f, f.mode) then
+    decided := true;  mode := f.mode;
+  elsif expect & arrival = Bad & rule3 then
+    decided := true;  mode := expected;
+  endif;
+
+  if switching then
+    cancel_schedule(s);
+  endif;
+
+  if decided then
+    assert mode = f.mode "frame parsed in a mode it was not built in";
+    assert table[s][mode] = f.rows "frame parsed with a P it was not built with";
+    rx[s].known := true;
+    rx[s].mode := mode;
+    if rx[s].accepted & rx[s].acc_mode = mode then
+      release(s);
+    endif;
+  else
+    rx[s].known := false;
+    undefine rx[s].mode;
+  endif;
+end;
+
+procedure clear_answer(s : Side);
+begin
+  rx[s].ack := AckNone;
+  undefine rx[s].ack_id;
+  undefine rx[s].ack_mode;
+  undefine rx[s].live_ack;
+  release(s);
+end;
+
+procedure answer(s : Side; f : Frame);
+begin
+  if f.req then
+    rx[s].idle_reads := 0;
+    rx[s].ack_id := f.req_id;
+    rx[s].ack_mode := f.req_mode;
+    rx[s].live_ack := f.live_req;
+    if table[s][f.req_mode] != 0 & table[s][f.req_mode] = f.req_rows then
+      rx[s].ack := AckAccept;
+      rx[s].accepted := true;
+      rx[s].acc_mode := f.req_mode;
+    else
+      rx[s].ack := AckRefuse;
+      release(s);
+    endif;
+  elsif rx[s].idle_reads < 2 then
+    rx[s].idle_reads := rx[s].idle_reads + 1;
+    if rx[s].idle_reads = 2 then
+      clear_answer(s);
+    endif;
+  endif;
+end;
+
+procedure schedule(s : Side; f : Frame);
+begin
+  if f.cd = 0 then
+    return;
+  endif;
+  if rx[s].sched then
+    assert rx[s].sched_left = f.cd & rx[s].sched_mode = f.req_mode
+      "countdown disagrees with the schedule";
+  elsif table[s][f.req_mode] != 0 & table[s][f.req_mode] = f.req_rows then
+    rx[s].sched := true;
+    rx[s].sched_mode := f.req_mode;
+    rx[s].sched_left := f.cd;
+  endif;
+end;
+
+procedure receive(s : Side; f : Frame; arrival : Arrival);
+begin
+  assert !f.req | f.req_rows != 0 "request without P";
+  assert f.cd = 0 | f.req "countdown without request";
+
+  decide(s, f, arrival);
+  if arrival = Read then
+    answer(s, f);
+    schedule(s, f);
+    take_answer(s, f);
+  endif;
+end;
+
+-- =============================================================================
+-- Start
+-- =============================================================================
+
+-- Entry 1 of each end starts at any value. The hosts share small budgets of
+-- table writes and switch requests, and the receivers one of alignment losses.
+ruleset first : Rows; second : Rows do
+startstate
+var one : boolean;
+begin
+  writes_left := Writes;
+  losses_left := Losses;
+  requests_left := Requests;
+  one := true;
+  for s : Side do
+    period_sent[s] := false;
+    table[s][0] := 1;
+    table[s][1] := (one ? first : second);
+    one := false;
+
+    tx[s].mode := 0;
+    tx[s].req_id := false;
+    tx[s].answered := true;
+    end_request(s);
+
+    rx[s].aligned := false;
+    rx[s].known := false;
+    undefine rx[s].mode;
+    cancel_schedule(s);
+    clear_answer(s);
+    rx[s].idle_reads := 2;
+
+    link[s].count := 0;
+    undefine link[s].slot;
+  endfor;
+end;
+endruleset;
+
+-- =============================================================================
+-- Line
+-- =============================================================================
+
+-- Both ends run at one frame rate, so each sends one frame per frame period
+ruleset s : Side do
+  rule "send frame"
+    link[s].count < Depth & !period_sent[s]
+  ==>
+    send(s);
+  endrule;
+endruleset;
+
+ruleset s : Side; arrival : Arrival do
+  rule "receive frame"
+    rx[s].aligned & link[peer(s)].count > 0
+  ==>
+  var f : Frame;
+  begin
+    f := link[peer(s)].slot[0];
+    pop(peer(s));
+    receive(s, f, arrival);
+  endrule;
+endruleset;
+
+ruleset s : Side do
+  rule "frame lost while unaligned"
+    !rx[s].aligned & link[peer(s)].count > 0
+  ==>
+    pop(peer(s));
+  endrule;
+
+  rule "align"
+    !rx[s].aligned
+  ==>
+    rx[s].aligned := true;
+  endrule;
+
+  rule "lose alignment"
+    rx[s].aligned & losses_left > 0
+  ==>
+    losses_left := losses_left - 1;
+    rx[s].aligned := false;
+    rx[s].known := false;
+    undefine rx[s].mode;
+    cancel_schedule(s);
+  endrule;
+endruleset;
+
+-- =============================================================================
+-- Host
+-- =============================================================================
+
+ruleset s : Side; m : Mode do
+  rule "switch request"
+    requests_left > 0 & tx[s].state = TxIdle & table[s][m] != 0 & m != tx[s].mode
+    & (!AnsweredOnly | tx[s].answered)
+  ==>
+    requests_left := requests_left - 1;
+    tx[s].state := TxRequest;
+    tx[s].req_id := !tx[s].req_id;
+    tx[s].req_mode := m;
+    tx[s].req_rows := table[s][m];
+    tx[s].sent := 0;
+    tx[s].answered := false;
+
+    -- ghost: older frames and answers no longer belong to the running request
+    if rx[peer(s)].ack != AckNone then
+      rx[peer(s)].live_ack := false;
+    endif;
+    for i := 0 to Depth - 1 do
+      if i < link[s].count & link[s].slot[i].req then
+        link[s].slot[i].live_req := false;
+      endif;
+      if i < link[peer(s)].count & link[peer(s)].slot[i].ack != AckNone then
+        link[peer(s)].slot[i].live_ack := false;
+      endif;
+    endfor;
+  endrule;
+endruleset;
+
+ruleset s : Side; m : Mode; p : Rows do
+  rule "table write"
+    writes_left > 0 & !protected(s, m) & table[s][m] != p
+  ==>
+    writes_left := writes_left - 1;
+    table[s][m] := p;
+  endrule;
+endruleset;
+
+-- =============================================================================
+-- Properties
+-- =============================================================================
+
+liveness "every request ends"
+  forall s : Side do tx[s].state = TxIdle endforall;
