@@ -8,6 +8,7 @@ kvr_frm_lane.sv
 kvr_frm_deskew.sv
 kvr_frm_deframe.sv
 kvr_frm_egress.sv
+kvr_icg.sv
 kvr_ram_1r1w.sv
 kvr_ram_flops.sv
 kvr_ram_macro.sv
