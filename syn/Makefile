@@ -27,7 +27,7 @@ ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(UNITS) ZMAX=$(ZMAX) NUM_CORES=$(CORES) \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
-.PHONY: synth synth-flat synth-units report pnr pnr-blocks pnr-top pnr-report pnr-drc check-flow \
+.PHONY: synth synth-flat synth-units report pnr pnr-blocks pnr-top pnr-report pnr-drc pnr-clock check-flow \
         bps-synth bps-pnr bps-pnr-report bps-pnr-drc frm-synth
 
 # One flow run at a time, for memory
@@ -99,6 +99,17 @@ pnr-top: check-flow
 
 pnr-report:
 	$(PYTHON) $(SYN)/report.py layout $(PNR_RUNS)
+
+# Clock tree levels, buffers and insertion delay per branch after clock tree
+# synthesis. CLOCK_BLOCK=kvr_cnu reports a block instead of the top.
+CLOCK_BLOCK ?=
+
+pnr-clock: check-flow
+ifeq ($(CLOCK_BLOCK),)
+	$(ORFS_PNR) run RUN_SCRIPT=$(SYN)/clocks.tcl RUN_LOG_NAME_STEM=4_clocks
+else
+	$(call orfs_block,$(CLOCK_BLOCK)) run RUN_SCRIPT=$(SYN)/clocks.tcl RUN_LOG_NAME_STEM=4_clocks
+endif
 
 # Census of the last detailed-routing DRC report, for example after a run with
 # DETAILED_ROUTE_END_ITERATION=1. DRC_BLOCK=kvr_cnu counts a block instead.

@@ -25,7 +25,10 @@ set output_min [expr {0.00 * $clock_period}]
 # A hard block faces flops of the top whose clock arrives with about the
 # block's own insertion delay, so its port delays are moved by that latency
 # (KVR_PORT_LATENCY of the block's config). Without it every input path of
-# kvr_cnu failed hold by about 430 ps after clock tree synthesis.
+# kvr_cnu failed hold by about 430 ps after clock tree synthesis. The figure
+# of kvr_cnu is the mean of the insertion delays of its sinks at WC and BC
+# after clock tree synthesis, as make -C syn pnr-clock CLOCK_BLOCK=kvr_cnu
+# reports them.
 set port_latency 0
 if {[info exists ::env(KVR_PORT_LATENCY)]} {
   set port_latency $::env(KVR_PORT_LATENCY)

@@ -36,9 +36,19 @@ KVR_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 
 export CORE_UTILIZATION ?= 50
 
-# Clock insertion delay of the block, estimated from the hold slack of its
-# input paths after clock tree synthesis, which moves its port delays
-export KVR_PORT_LATENCY ?= 450
+# Clock pin away from the macros (pins.tcl)
+export PRE_IO_PLACEMENT_TCL = $(KVR_BLOCK)/pins.tcl
+
+# The clock tree options stay at the flow's defaults. Smaller sink clusters,
+# a shorter buffer distance, a smaller root buffer, macro clustering and
+# -no_insertion_delay each spread the flops over 186 ps or more at WC, against
+# 127 ps with the clock pin moved, and -delay_buffer_derate and
+# -balance_levels do nothing in this OpenROAD.
+
+# Mean clock insertion delay of the block's sinks, 463 ps at WC and 280 ps at
+# BC after clock tree synthesis without repair, taken halfway so that inputs
+# keep their hold margin at WC and outputs at BC
+export KVR_PORT_LATENCY ?= 370
 
 # =============================================================================
 # Power and routing

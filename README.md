@@ -149,7 +149,10 @@ Both blocks take their flow settings from `syn/flow.mk`, and their configs
 the design, sources, macros and floorplan. `make pnr` lays out `kvr_cnu` as a
 hard block with its own abstract and per-corner timing libraries through the
 flow's `BLOCKS` rules, and then `kvr_top` at ZMax 32 with it as a macro, from
-the same SDC. The block's power grid ends on M5 and its signals route on M2
+the same SDC. The block's clock pin is placed on its top edge between the
+macro columns (`syn/kvr_cnu/pins.tcl`), and its port delays assume that the
+top's clock arrives with the block's mean insertion delay of 370 ps
+(`KVR_PORT_LATENCY`, known issues). The block's power grid ends on M5 and its signals route on M2
 to M5, so the top's grid and wires pass over it on M6 and above. The whole
 design did not fit the router's memory as one block (known issues), and the
 hierarchy keeps every cell and wire of it in the layout. The block uses 50%
@@ -164,12 +167,16 @@ than taking tie cells. The register-file write masks are tied to 1. Driven
 from the write enable, they took the tie cells on macro pins from 2,235 to 28
 after the floorplan, but they put a net of 130 loads on each write enable
 before placement, which gave -1,173 ps of setup slack in `make bps-synth` and
--24,455 ps in the ZMax 32 synthesis, so that change was not kept. The flow runs on four threads (`CORES` in
-`syn/Makefile`). `make pnr` ends with a report of routed and unrouted nets,
+-24,455 ps in the ZMax 32 synthesis, so that change was not kept. The flow runs on four threads by default
+(`CORES` in `syn/Makefile`), and the layout of the known issues ran on six
+(`make pnr CORES=6`). `make pnr` ends with a report of routed and unrouted nets,
 router DRC violations, worst and total negative setup and hold slack at the
 WC and BC corners, cells, macros and core area, and `make -C syn pnr-drc`
 counts the router's DRC markers by rule, nearest cell type and distance to a
-macro.
+macro. `make -C syn pnr-clock BUILD=../build/pnr ZMAX=32 CLOCK_BLOCK=kvr_cnu`
+reports the block's clock tree after clock tree synthesis, with the buffer
+levels, the buffers and the insertion delay at WC and BC of each branch (a
+clock gate or the ungated tree), and without `CLOCK_BLOCK` that of the top.
 
 ## Measured results
 
