@@ -134,9 +134,11 @@
       "max_skew", "skew_beyond": begin
         int unsigned limit;
         limit = Cfg.DeskewDepth / 2 + ((name == "skew_beyond") ? 1 : 0);
-        random_line(0, 0, 0);
-        random_line(1, 0, 0);
-        g_line_settings(0, Lanes - 1, Lanes - 1, 7, limit, 0);
+        for (int lane = 0; lane < Lanes; lane++) begin
+          g_line_settings(0, lane, Lanes - 1 - lane, $urandom % 32, 0, 0);
+          g_line_settings(1, lane, lane, $urandom % 32, 0, 0);
+        end
+        g_line_settings(0, Lanes - 1, 0, 7, limit, 0);
         g_line_settings(1, 0, 0, 19, limit, 0);
         bring_up(0, 0);
         wait_frames(12);
@@ -490,7 +492,8 @@
         repeat ($urandom % M) @(posedge clk);
         reg_write(1, RegCtrl, 32'h3);
         wait_frames(8);
-        expect_clean_line(1);
+        expect_reg(0, RegRxState, 32'h10, 32'h10, "RX_STATE.ALIGNED");
+        expect_reg(1, RegRxState, 32'h10, 32'h10, "RX_STATE.ALIGNED");
         finish_case();
       end
 

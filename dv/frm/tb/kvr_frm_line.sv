@@ -33,7 +33,7 @@ module kvr_frm_line #(
   int unsigned error_ppm = 0;
   bit          fec_random = 1'b0;
 
-  // Lanes whose valid is held low, to starve a deskew store
+  // Lanes in an outage: their words are lost and their valid is low
   bit          [Lanes-1:0] stopped = '0;
 
   // Chosen errors: a mask applied to transmit lane `lane` of row `row` in the
@@ -75,13 +75,14 @@ module kvr_frm_line #(
     return longint'($floor($ln(uniform) / $ln(1.0 - real'(error_ppm) / 1.0e6)));
   endfunction
 
-  // Lane set-up: skew words of random data, then the first bits of the offset
+  // Lane set-up: skew words of random data ahead of the source queue of each
+  // output lane, then the first bits of the offset
   task automatic start();
-    for (int lane = 0; lane < Lanes; lane++) begin
-      words[lane].delete();
-      for (int word = 0; word < int'(skew[lane]); word++) words[lane].push_back($urandom);
-      carry[lane]      = $urandom;
-      next_error[lane] = draw_gap();
+    for (int lane = 0; lane < Lanes; lane++) words[lane].delete();
+    for (int out = 0; out < Lanes; out++) begin
+      for (int word = 0; word < int'(skew[out]); word++) words[perm[out]].push_back($urandom);
+      carry[out]      = $urandom;
+      next_error[out] = draw_gap();
     end
     frame   = -1;
     row     = 0;
@@ -152,6 +153,7 @@ module kvr_frm_line #(
       int unsigned source;
       logic [31:0] word;
       source = perm[out];
+      if (stopped[out] && words[source].size() != 0) void'(words[source].pop_front());
       if (started && !stopped[out] && words[source].size() != 0 &&
           ($urandom % 100 >= gap_percent[out])) begin
         word = words[source].pop_front();

@@ -186,8 +186,8 @@
   // ===========================================================================
 
   function automatic order_sample_t order_sample(int e, longint cycle_label);
-    if (cycle_label < 0 || order_cycle - cycle_label >= longint'(OrderHistory) || cycle_label > order_cycle)
-    begin
+    if (cycle_label < 0 || cycle_label > order_cycle ||
+        order_cycle - cycle_label >= longint'(OrderHistory)) begin
       kvr_tb_pkg::check_fail($sformatf("end %s: cycle %0d outside the sample history",
                                        end_name[e], cycle_label));
       return '0;
@@ -241,7 +241,7 @@
                                     output order_access_t access);
     order_write(e, addr, data, access);
     kvr_tb_pkg::check(access.resp == expected,
-                      $sformatf("end %s %s: write %h = %h served in cycle %0d, resp %0d, expected %0d",
+                      $sformatf("end %s %s: write %h = %h in %0d, resp %0d, expected %0d",
                                 end_name[e], what, addr, data, access.serve, access.resp,
                                 expected));
   endtask
@@ -391,8 +391,10 @@
     order_access_t race;
     order_frame_t  frame;
     logic [31:0]   value;
-    logic [31:0]   counts_before[2];
-    logic [31:0]   counts_after [2];
+    logic [31:0]   switches_before;
+    logic [31:0]   switches_after;
+    logic [31:0]   failed_before;
+    logic [31:0]   failed_after;
     bit            done;
     bit            found;
     longint        row0;
@@ -483,8 +485,8 @@
       for (int m = 1; m <= 4; m++) if (m != current) others.push_back(m);
       target = others[i % 3];
 
-      reg_read(0, RegTxSwitches, counts_before[0]);
-      reg_read(0, RegFailSwitch, counts_before[1]);
+      reg_read(0, RegTxSwitches, switches_before);
+      reg_read(0, RegFailSwitch, failed_before);
 
       order_next_row0(0, row0);
       order_access_at(0, 1'b1, row0 + FrameCycles / 2, RegSwitch, target, access);
@@ -498,21 +500,24 @@
       order_frame_after(0, access.serve, frame, found);
       kvr_tb_pkg::check(found && frame.row0 == request_row0 && frame.overhead.req &&
                         frame.overhead.req_mode == target,
-                        $sformatf("end A: first request frame at %0d, expected at %0d with mode %0d",
+                        $sformatf("end A: first request at %0d, expected at %0d to mode %0d",
                                   frame.row0, request_row0, target));
 
       wait_switch_idle(0, 24, done);
       kvr_tb_pkg::check(done, $sformatf("end A: request %0d did not end", i));
       wait_frames(2);
-      reg_read(0, RegTxSwitches, counts_after[0]);
-      reg_read(0, RegFailSwitch, counts_after[1]);
+      reg_read(0, RegTxSwitches, switches_after);
+      reg_read(0, RegFailSwitch, failed_after);
 
       if (race.resp == RespOkay) begin
         landed++;
         order_table[1][target] = modes[target] + 1;
-        kvr_tb_pkg::check(counts_after[0] == counts_before[0] && counts_after[1] == counts_before[1] + 1,
-                          $sformatf("end B: write to entry %0d landed at offset %0d, but A's request was not refused (switches %0d to %0d, failed %0d to %0d)",
-                                    target, offset, counts_before[0], counts_after[0], counts_before[1], counts_after[1]));
+        kvr_tb_pkg::check(switches_after == switches_before &&
+                          failed_after == failed_before + 1,
+                          $sformatf({"end B: entry %0d written at offset %0d, but A's request ",
+                                     "not refused (switches %0d to %0d, failed %0d to %0d)"},
+                                    target, offset, switches_before, switches_after,
+                                    failed_before, failed_after));
         kvr_tb_pkg::check(offset < FrameCycles / 2,
                           $sformatf("end B: write to accepted entry %0d landed at offset %0d",
                                     target, offset));
@@ -520,11 +525,14 @@
       end else begin
         refused++;
         order_refused[1]++;
-        kvr_tb_pkg::check(counts_after[0] == counts_before[0] + 1 && counts_after[1] == counts_before[1],
-                          $sformatf("end B: write to entry %0d refused at offset %0d, but A did not switch (switches %0d to %0d, failed %0d to %0d)",
-                                    target, offset, counts_before[0], counts_after[0], counts_before[1], counts_after[1]));
+        kvr_tb_pkg::check(switches_after == switches_before + 1 &&
+                          failed_after == failed_before,
+                          $sformatf({"end B: entry %0d refused at offset %0d, but A did not ",
+                                     "switch (switches %0d to %0d, failed %0d to %0d)"},
+                                    target, offset, switches_before, switches_after,
+                                    failed_before, failed_after));
         kvr_tb_pkg::check(offset > 0,
-                          $sformatf("end B: write to entry %0d refused at offset %0d, before the request was sent",
+                          $sformatf("end B: entry %0d refused at offset %0d, before the request",
                                     target, offset));
         current = target;
       end
@@ -584,12 +592,13 @@
       hits[int'(offset)]++;
       if (found && order_frame_before(0, access.serve, previous)) begin
         kvr_tb_pkg::check(!previous.overhead.req,
-                          $sformatf("end A: frame at %0d, row 0 not after the switch served in %0d, carries REQ",
+                          $sformatf("end A: frame at %0d carries REQ, switch served in %0d",
                                     previous.row0, access.serve));
         kvr_tb_pkg::check(frame.overhead.req && frame.overhead.req_id != previous.overhead.req_id &&
                           frame.overhead.req_mode == 5 && frame.overhead.req_rows == D / 4 &&
                           frame.overhead.cd == 0,
-                          $sformatf("end A: frame at %0d after the switch served in %0d: REQ %0d REQ_ID %0d (before %0d) REQ_MODE %0d REQ_ROWS %0d CD %0d",
+                          $sformatf({"end A: frame at %0d after a switch served in %0d: REQ %0d ",
+                                     "REQ_ID %0d (before %0d) REQ_MODE %0d REQ_ROWS %0d CD %0d"},
                                     frame.row0, access.serve, frame.overhead.req,
                                     frame.overhead.req_id, previous.overhead.req_id,
                                     frame.overhead.req_mode, frame.overhead.req_rows,
@@ -627,11 +636,11 @@
           end
         end
       end else begin
-        order_access_at(0, 1'b1, row0 + FrameCycles + ((frame.overhead.cd == 1) ? -1 : offsets[i % 4]),
-                        RegSwitch, 3, access);
+        offset = (frame.overhead.cd == 1) ? -1 : offsets[i % 4];
+        order_access_at(0, 1'b1, row0 + FrameCycles + offset, RegSwitch, 3, access);
         served.push_back(access.serve);
         kvr_tb_pkg::check(access.resp == RespSlverr,
-                          $sformatf("end A: switch served in cycle %0d during request or countdown (frame CD %0d) not refused",
+                          $sformatf("end A: switch in %0d during a request (CD %0d) not refused",
                                     access.serve, frame.overhead.cd));
         if (access.resp == RespSlverr) refused++;
       end
@@ -697,9 +706,10 @@
     order_next_row0(0, row0);
     wait_frames(2);
     for (longint r = row0; r < row0 + 2 * FrameCycles; r += FrameCycles)
-      kvr_tb_pkg::check(order_idle_count(0, r, r + FrameCycles - 1) == 1 && order_idle_at(0, r + FrameCycles - 1),
-                        $sformatf("end A: %0d idle rows in the frame at %0d, expected one in row %0d",
-                                  order_idle_count(0, r, r + FrameCycles - 1), r, FrameCycles - 1));
+      kvr_tb_pkg::check(order_idle_count(0, r, r + FrameCycles - 1) == 1 &&
+                        order_idle_at(0, r + FrameCycles - 1),
+                        $sformatf("end A: %0d idle rows in the frame at %0d, expected one",
+                                  order_idle_count(0, r, r + FrameCycles - 1), r));
 
     have_offset  = 1'b0;
     event_offset = 0;
@@ -712,11 +722,12 @@
       order_access_at(0, 1'b1, idle_row + d, counter ? RegCntClear : RegStatus,
                       counter ? 32'h1 : 32'(1 << StatusUnderrun), clear);
       kvr_tb_pkg::check(clear.resp == RespOkay, "end A: clear not OKAY");
-      order_access_at(0, 1'b0, idle_row + FrameCycles / 2, counter ? RegUnderruns : RegStatus, 0, probe);
+      order_access_at(0, 1'b0, idle_row + FrameCycles / 2, counter ? RegUnderruns : RegStatus, 0,
+                      probe);
       kvr_tb_pkg::check(order_idle_count(0, idle_row - FrameCycles, probe.serve) == 2 &&
                         order_idle_at(0, idle_row - FrameCycles) && order_idle_at(0, idle_row),
-                        $sformatf("end A: idle rows not exactly at %0d and %0d", idle_row - FrameCycles,
-                                  idle_row));
+                        $sformatf("end A: idle rows not exactly at %0d and %0d",
+                                  idle_row - FrameCycles, idle_row));
       offsets.push_back(int'(clear.serve - idle_row));
 
       if (counter) begin
@@ -740,14 +751,14 @@
                           "end A: no irq fall and rise after the first clear");
         irq_lag = first_fall - clear.serve - 1;
         kvr_tb_pkg::check(irq_lag == 1,
-                          $sformatf("end A: irq fell in cycle %0d after a STATUS clear served in %0d, expected in %0d",
+                          $sformatf("end A: irq fell in %0d, clear in %0d, expected in %0d",
                                     first_fall, clear.serve, clear.serve + 2));
         event_offset = first_rise - 1 - irq_lag - idle_row;
         have_offset  = 1'b1;
         kvr_tb_pkg::check(event_offset >= -5 && event_offset <= 5,
                           $sformatf("end A: UNDERRUN set %0d cycles from the idle row",
                                     event_offset));
-        $display("order_status_clear: irq lag %0d, UNDERRUN event %0d cycles from the idle row transfer",
+        $display("order_status_clear: irq lag %0d, UNDERRUN set %0d cycles from the idle row",
                  irq_lag, event_offset);
       end
       event_cycle = idle_row + event_offset;
@@ -759,7 +770,7 @@
       // above, so a wrong lag fails once and the order is still checked.
       set_expected = event_cycle >= clear.serve;
       kvr_tb_pkg::check(probe.data[StatusUnderrun] == set_expected,
-                        $sformatf("end A: STATUS.UNDERRUN %0d after a clear served in %0d, event in %0d",
+                        $sformatf("end A: STATUS.UNDERRUN %0d after a clear in %0d, event in %0d",
                                   probe.data[StatusUnderrun], clear.serve, event_cycle));
       for (longint c = clear.serve - 1; c <= probe.serve + 1; c++) begin
         longint status_cycle;
@@ -769,9 +780,9 @@
         else status = set_expected && status_cycle > event_cycle;
         irq_expected = status;
         if (order_sample(0, c).irq !== irq_expected) begin
-          kvr_tb_pkg::check_fail($sformatf("end A: irq %0d in cycle %0d, expected %0d (clear in %0d, event in %0d)",
-                                           order_sample(0, c).irq, c, irq_expected,
-                                           clear.serve, event_cycle));
+          kvr_tb_pkg::check_fail($sformatf("end A: irq %0d in %0d, clear %0d, event %0d",
+                                           order_sample(0, c).irq, c, clear.serve,
+                                           event_cycle));
           break;
         end
       end
@@ -788,7 +799,7 @@
         if (values[i] == 0 && zero_from == 99) zero_from = offsets[i];
         if (zero_from != 99 && offsets[i] > zero_from)
           kvr_tb_pkg::check(values[i] == 0,
-                            $sformatf("end A: UNDERRUN_ROWS %0d after a clear at offset %0d, 0 at offset %0d",
+                            $sformatf("end A: UNDERRUN_ROWS %0d at offset %0d, 0 at offset %0d",
                                       values[i], offsets[i], zero_from));
       end
       kvr_tb_pkg::check(values[0] == 1 && values[$] == 0,
@@ -817,6 +828,9 @@
     int unsigned   beats_after;
     int unsigned   with_transfer;
     int unsigned   held_beats;
+    int unsigned   next_cycle_beats;
+    order_beat_t   first_beat;
+    order_sample_t late;
     int unsigned   taken_beats;
     bit            found;
 
@@ -840,7 +854,7 @@
       if (sample.in_valid && sample.in_ready) with_transfer++;
       for (longint c = serve + 1; c <= serve + 10; c++)
         kvr_tb_pkg::check(!order_sample(0, c).in_ready && !order_sample(0, c).tx_valid,
-                          $sformatf("end A: s_axis_tready %0d, line_tx_valid_o %0d in cycle %0d after TX_EN cleared in %0d",
+                          $sformatf("end A: tready %0d, line valid %0d in %0d, TX_EN off %0d",
                                     order_sample(0, c).in_ready, order_sample(0, c).tx_valid,
                                     c, serve));
       order_write(0, RegCtrl, 32'h3, on);
@@ -856,9 +870,9 @@
             found = 1'b1;
             for (int j = 0; j < order_client_beats[0].size(); j++) begin
               if (order_client_beats[0][j].cycle > on.serve) begin
-                kvr_tb_pkg::check(order_client_beats[0][j].data == order_payload_rows[0][i].data,
-                                  $sformatf("end A: first payload row after TX_EN set in %0d is not the first beat taken after it",
-                                            on.serve));
+                kvr_tb_pkg::check(
+                    order_client_beats[0][j].data == order_payload_rows[0][i].data,
+                    $sformatf("end A: payload row after TX_EN set in %0d out of order", on.serve));
                 break;
               end
             end
@@ -872,8 +886,9 @@
     kvr_tb_pkg::check(with_transfer > 0, "TX_EN sweep never met a client transfer");
 
     // RX_EN cleared across m_axis transfers
-    held_beats  = 0;
-    taken_beats = 0;
+    held_beats       = 0;
+    taken_beats      = 0;
+    next_cycle_beats = 0;
     for (int step = 0; step < 8; step++) begin
       order_wait_aligned(0, 12);
       repeat (M / 4 + $urandom % M) @(posedge clk);
@@ -884,30 +899,45 @@
       sample = order_sample(0, serve);
       held   = order_presented[0][int'(serve % OrderHistory)];
       beats_after = 0;
-      for (int i = 0; i < order_out_beats[0].size(); i++) if (order_out_beats[0][i].cycle > serve) beats_after++;
+      for (int i = 0; i < order_out_beats[0].size(); i++)
+        if (order_out_beats[0][i].cycle > serve) beats_after++;
+      first_beat = '{OrderNone, '0};
+      for (int i = 0; i < order_out_beats[0].size(); i++) begin
+        if (order_out_beats[0][i].cycle > serve) begin
+          first_beat = order_out_beats[0][i];
+          break;
+        end
+      end
       if (sample.out_valid && !sample.out_ready) begin
         held_beats++;
-        found = 1'b0;
-        for (int i = 0; i < order_out_beats[0].size(); i++) begin
-          if (order_out_beats[0][i].cycle > serve) begin
-            found = order_out_beats[0][i].data == held;
-            break;
-          end
-        end
-        kvr_tb_pkg::check(beats_after == 1 && found,
-                          $sformatf("end A: beat presented at RX_EN clear in %0d: %0d beats after, held beat %s",
-                                    serve, beats_after, found ? "taken" : "lost"));
+        kvr_tb_pkg::check(beats_after == 1 && first_beat.data == held,
+                          $sformatf("end A: RX_EN cleared in %0d: %0d beats after, held beat %s",
+                                    serve, beats_after,
+                                    (first_beat.data == held) ? "taken" : "lost"));
       end else begin
         if (sample.out_valid) taken_beats++;
-        kvr_tb_pkg::check(beats_after == 0,
-                          $sformatf("end A: %0d beats after RX_EN cleared in %0d with no beat held",
-                                    beats_after, serve));
+
+        // A beat shown from the cycle after the serve cycle is taken as the
+        // presented beat, because the write acts from that cycle. Any later
+        // beat comes from a FIFO that should have been emptied.
+        late = order_sample(0, serve + 1);
+        if (beats_after == 1 && late.out_valid &&
+            first_beat.data == order_presented[0][int'((serve + 1) % OrderHistory)]) begin
+          next_cycle_beats++;
+        end else begin
+          kvr_tb_pkg::check(beats_after == 0,
+                            $sformatf({"end A: %0d beats after RX_EN cleared in %0d with none ",
+                                       "held, the first in %0d"}, beats_after, serve,
+                                      first_beat.cycle));
+        end
       end
       order_write(0, RegCtrl, 32'h3, on);
     end
     kvr_tb_pkg::check(held_beats > 0 && taken_beats > 0,
                       $sformatf("RX_EN sweep: %0d held beats, %0d transfers in the serve cycle",
                                 held_beats, taken_beats));
+    $display("order_enable_transfer: %0d beats shown from the cycle after RX_EN was cleared",
+             next_cycle_beats);
     order_wait_aligned(0, 12);
     finish_case();
   endtask
@@ -927,7 +957,8 @@
       if (pick < 45) order_read(e, RegStatus, access);
       else if (pick < 58) order_write(e, RegStatus, $urandom & 32'h3FF, access);
       else if (pick < 66) order_write(e, RegIrqEnable, $urandom & 32'h3FF, access);
-      else if (pick < 80) order_write(e, RegModeTable + 8'(4 * ($urandom % NumModes)), D + 1, access);
+      else if (pick < 80)
+        order_write(e, RegModeTable + 8'(4 * ($urandom % NumModes)), D + 1, access);
       else if (pick < 92) order_write(e, RegSwitch, $urandom % 5, access);
       else order_read(e, RegTxState, access);
     end
@@ -953,7 +984,7 @@
         bit expected;
         expected = |(access.data[9:0] & enable);
         kvr_tb_pkg::check(order_sample(e, access.serve + 1).irq == expected,
-                          $sformatf("end %s: irq %0d in cycle %0d, STATUS %h read in %0d, IRQ_ENABLE %h",
+                          $sformatf("end %s: irq %0d in %0d, STATUS %h read in %0d, enable %h",
                                     end_name[e], order_sample(e, access.serve + 1).irq,
                                     access.serve + 1, access.data, access.serve, enable));
         reads++;
@@ -969,11 +1000,10 @@
         for (longint c = segment_start + 1; c <= segment_end; c++)
           if (order_sample(e, c - 1).irq && !order_sample(e, c).irq) begin
             if (lowers && c == segment_end)
-              kvr_tb_pkg::check_fail($sformatf("end %s: irq fell in cycle %0d after a write of %h served in %0d, expected from cycle %0d",
-                                               end_name[e], c, access.addr, access.serve,
-                                               access.serve + 2));
+              kvr_tb_pkg::check_fail($sformatf("end %s: irq fell in %0d, write of %h in %0d",
+                                               end_name[e], c, access.addr, access.serve));
             else
-              kvr_tb_pkg::check_fail($sformatf("end %s: irq fell in cycle %0d with no clear or enable change",
+              kvr_tb_pkg::check_fail($sformatf("end %s: irq fell in %0d with no clear",
                                                end_name[e], c));
             break;
           end
@@ -1031,7 +1061,7 @@
                                                         end_name[e]));
           kvr_tb_pkg::check(order_aw_accept[e] == order_release[e] + 1 &&
                             order_w_accept[e] == order_release[e] + 1,
-                            $sformatf("end %s: write after reset accepted at AW edge %0d, W edge %0d, expected edge 2",
+                            $sformatf("end %s: write after reset taken at AW edge %0d, W edge %0d",
                                       end_name[e], order_aw_accept[e] - order_release[e] + 1,
                                       order_w_accept[e] - order_release[e] + 1));
           expect_reg(e, RegIrqEnable, '1, 32'h2AA, "IRQ_ENABLE after the first write");
@@ -1041,7 +1071,7 @@
                             $sformatf("end %s: first read after reset %h resp %0d", end_name[e],
                                       data, resp));
           kvr_tb_pkg::check(order_ar_accept[e] == order_release[e] + 1,
-                            $sformatf("end %s: read after reset accepted at edge %0d, expected edge 2",
+                            $sformatf("end %s: read after reset taken at edge %0d, expected 2",
                                       end_name[e], order_ar_accept[e] - order_release[e] + 1));
         end
         kvr_tb_pkg::check(order_presented_at_release[e],

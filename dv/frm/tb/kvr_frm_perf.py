@@ -56,7 +56,41 @@ def figures(folder):
     return taken, idle, per_frame, latency
 
 
+# Lock time: from the first received lane word to the first delivered beat,
+# in frame periods of the far transmitter
+LOCK_LIMIT = 5.0
+
+
+def lock_periods(folder, near, far):
+    rx = records(Path(folder, f"line_rx_{near}.txt"))
+    out = records(Path(folder, f"m_axis_{near}.txt"))
+    starts = [int(row[0]) for row in records(Path(folder, f"line_tx_{far}.txt")) if row[1] == "0"]
+    if not rx or not out or len(starts) < 3:
+        raise SystemExit(f"FAIL lock {folder}: traces hold no measurable lock")
+    period = (starts[-1] - starts[0]) / (len(starts) - 1)
+    return (int(out[0][0]) - int(rx[0][0])) / period
+
+
+def lock(folders):
+    status = 0
+    worst = 0.0
+    for folder in folders:
+        topology = meta(folder)["topology"]
+        pairs = [("A", "A")] if topology == "loopback" else [("A", "B"), ("B", "A")]
+        for near, far in pairs:
+            periods = lock_periods(folder, near, far)
+            worst = max(worst, periods)
+            if periods > LOCK_LIMIT:
+                status = 1
+                print(f"FAIL lock {folder} end {near}: {periods:.2f} frame periods")
+    print(f"lock: {len(folders)} runs, worst {worst:.2f} frame periods, "
+          f"{'target met' if status == 0 else 'target missed'}")
+    sys.exit(status)
+
+
 def main():
+    if sys.argv[1] == "--lock":
+        lock(sys.argv[2:])
     status = 0
     print(f"{'P':>6}  {'frames':>6}  {'taken':>11}  {'delivered':>11}  {'idle':>4}  {'latency':>7}")
     for folder in sys.argv[1:]:

@@ -405,7 +405,9 @@ module kvr_frm_tb;
 
   int unsigned modes[NumModes];
 
+  // The reset falls between clock edges, like an asynchronous reset would
   task automatic reset_end(int e, int unsigned cycles);
+    @(negedge clk);
     rst_n[e] = 1'b0;
     repeat (cycles) @(posedge clk);
     #0.1 rst_n[e] = 1'b1;

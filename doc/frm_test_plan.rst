@@ -1,0 +1,118 @@
+==========================
+Kinvara-FRM Test Plan
+==========================
+
+1. Approach
+===========
+
+Kinvara-FRM is verified at its top level against a transaction-level
+reference model written in Python with NumPy from the Kinvara-FRM Interface
+Specification. The model and the top-level cases were written without the
+RTL bodies. The two hardest units, ``kvr_frm_lane`` and ``kvr_frm_deskew``,
+also have testbenches of their own, each with an independent reference
+written from the specification.
+
+The testbench is module-based SystemVerilog. Each end has an AXI4-Lite host
+model, a client source and sink with random gaps, and a line model. The line
+model applies a bit offset, a skew and a gap pattern to every lane, permutes
+the lanes, injects random bit errors at a chosen ratio or chosen masks at
+chosen rows, replaces chosen words (to forge an overhead with a good CRC), and
+can overwrite every FEC row with random data as an encoder would. Two ends
+run back to back, or one end is looped back to itself.
+
+Every run writes traces of the ports: host accesses with their serve cycle,
+client beats in, line rows out, lane words in, delivered beats, the interrupt
+level and the resets. After the simulation the reference model reads the
+traces and checks:
+
+- every transmitted row bit-exact: alignment words, markers with BIP-8,
+  overheads with CRC-8 and every field, the payload rule, client beats in
+  order and exactly once, idle rows and FEC rows;
+- every delivered beat bit-exact with its marks, in order, from the model's
+  receiver run on the received lane words;
+- the client stream of each direction equal end to end where no loss is
+  reported;
+- the switching protocol rules of both ends;
+- every register read against the model's counters, status and state, within
+  the order-free margins of the specification.
+
+The simulation itself checks the port rules with assertions (nothing offered
+in reset, a presented beat or row held until taken, known control outputs),
+the expectations that a case takes from the specification, and a cycle
+watchdog. The RTL assertions are on in every run, and every run starts from
+random initial state.
+
+2. Builds
+=========
+
+The following table gives the builds, named l<L>_m<M>_d<DeskewDepth>.
+
+=================  ==============================================
+Build              Use
+=================  ==============================================
+``l4_m256_d64``    Most cases, because frames are short
+``l4_m1024_d128``  The default build: one case, and the perf runs
+``l2_m256_d64``    ``make frm-params``
+``l8_m256_d64``    ``make frm-params``
+``l4_m4096_d128``  ``make frm-params``
+=================  ==============================================
+
+3. Cases
+========
+
+The following table lists the top-level cases of ``make frm-test``.
+
+=====================  ========================================================
+Case                   Stimulus and checks
+=====================  ========================================================
+``link_basic``         Random offsets, order, skew and gaps both ways, 20
+                       frames. No lock, alignment or frame lost.
+``loopback``           The same with one end looped back to itself.
+``offsets``            Eight runs, lane j at offset base + 8j, so every bit
+                       offset is taken.
+``lane_order``         24 runs, every lane order at L = 4.
+``max_skew``           Skew of exactly ``DeskewDepth``/2 words. Aligned.
+``skew_beyond``        One word more. Never aligned, SKEW_ERRORS counted.
+``gaps``               15% gaps per lane and an idling line.
+``line_errors``        Bit error ratio of 1e-2 on every lane for 1,000 frames:
+                       no lock, alignment or frame lost (FR-1).
+``alignment_errors``   An alignment word with 3 and one with 4 bit errors, and
+                       an overhead forged on one lane with a good CRC (FR-1).
+``fec_overwrite``      Every FEC row overwritten with random data: no BIP
+                       error (FR-5).
+``far_reset``          The far end reset in mid-traffic (FR-2).
+``far_toggle``         The far end's TX_EN cleared and set (FR-2).
+``switch_basic``       One switch each way, then both at once.
+``switch_many``        200 switches between random loaded modes, both ways at
+                       once with random S: no beat lost, no lock lost, no idle
+                       row.
+``refuse_timeout``     A refuse on a P mismatch, then a timeout with a deaf far
+                       end (FR-3).
+``late_accept``        A request with T = 1, then a new request (FR-3).
+``refused_writes``     Every kind of refused write and the access rules.
+``rewrite_unaligned``  The far receiver unaligned during a countdown while its
+                       host tries to rewrite the accepted entry (FR-3).
+``all_rows``           Every-row delivery across switches (FR-4).
+``underrun_overflow``  A slow source, then a long sink stall.
+``reset_mid``          One end reset in mid-traffic, an access in the first
+                       cycle after the reset.
+``enables_mid``        Each enable cleared in mid-frame and set again.
+=====================  ========================================================
+
+4. Targets
+==========
+
+The following table gives the make target that measures each target of the
+interface specification.
+
+============  =================================================================
+Target        Measured by
+============  =================================================================
+Rate          ``make frm-perf``: P = 1,020, 765 and 127 at L = 4, M = 1,024
+Latency       ``make frm-perf``
+Lock          ``offsets``, ``lane_order``, ``max_skew`` and ``gaps``
+Line errors   ``line_errors``
+Switching     ``switch_many``
+Cells         ``make frm-synth``
+Timing        ``make frm-synth``
+============  =================================================================
