@@ -63,6 +63,7 @@ module kvr_frm_csr
   localparam int unsigned TxReqModeShift = 8;
   localparam int unsigned TxReqIdBit     = 11;
   localparam int unsigned TxCdShift      = 12;
+  localparam int unsigned TxAnsweredBit  = 15;
   localparam int unsigned RxValidBit     = 3;
   localparam int unsigned RxAlignedBit   = 4;
   localparam int unsigned RxSchedShift   = 8;
@@ -253,6 +254,7 @@ module kvr_frm_csr
 
   assign switch_ok = ctrl_q.tx_enable
       && (switch_state_i.state == SwitchIdle)
+      && switch_state_i.answered
       && (table_q[switch_mode] != '0)
       && (switch_mode != switch_state_i.tx_mode);
 
@@ -498,6 +500,7 @@ module kvr_frm_csr
           rd_value[TxReqModeShift+:ModeWidth] = switch_state_i.req_mode;
           rd_value[TxReqIdBit]                = switch_state_i.req_id;
           rd_value[TxCdShift+:CdWidth]        = switch_state_i.cd;
+          rd_value[TxAnsweredBit]             = switch_state_i.answered;
         end
         WordRxState: begin
           rd_value[ModeWidth-1:0]            = rx_mode_i.mode;

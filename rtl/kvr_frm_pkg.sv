@@ -257,18 +257,22 @@ package kvr_frm_pkg;
   // Overhead read from a received frame: a pulse once per frame at the
   // frame's decision, with the fields of two agreeing good overheads
   typedef struct packed {
-    logic              lost;
-    logic              decide;
-    logic              read;
-    logic              switched;
-    kvr_frm_overhead_t overhead;
+    logic                 lost;
+    logic                 decide;
+    logic                 read;
+    logic                 switched;
+    logic                 mode_valid;
+    logic [ModeWidth-1:0] mode;
+    kvr_frm_overhead_t    overhead;
   } kvr_frm_rx_frame_t;
 
   // Receive-side schedule from the switch unit: the next decided frame is
-  // the first in mode
+  // the first in mode. Hold marks an accepted mode without a schedule, when
+  // a frame with no good overhead may be the far end's switch frame.
   typedef struct packed {
     logic                 valid;
     logic                 next;
+    logic                 hold;
     logic [ModeWidth-1:0] mode;
   } kvr_frm_schedule_t;
 
@@ -279,6 +283,7 @@ package kvr_frm_pkg;
     logic [ModeWidth-1:0] req_mode;
     logic                 req_id;
     logic [CdWidth-1:0]   cd;
+    logic                 answered;
     logic                 sched_valid;
     logic [ModeWidth-1:0] sched_mode;
     logic                 accept_valid;
