@@ -401,8 +401,7 @@ module kvr_frm_csr
   assign irq_enable_d = (write_exec && (wr_word_q == WordIrqEnable))
       ? wdata_q[StatusBits-1:0] : irq_enable_q;
 
-  // The interrupt flop takes the next state, so irq_o changes together with
-  // STATUS and IRQ_ENABLE and still comes from a flop
+  // The interrupt flop follows STATUS and IRQ_ENABLE one cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q     <= '0;
@@ -411,7 +410,7 @@ module kvr_frm_csr
     end else begin
       status_q     <= status_d;
       irq_enable_q <= irq_enable_d;
-      irq_q        <= |(status_d & irq_enable_d);
+      irq_q        <= |(status_q & irq_enable_q);
     end
   end
 
@@ -623,7 +622,8 @@ module kvr_frm_csr
   assert property (disable iff (!rst_ni) ctrl_q.countdown != '0 && ctrl_q.timeout != '0);
 
   a_irq_follows_status :
-  assert property (disable iff (!rst_ni) irq_o == |(status_q & irq_enable_q));
+  assert property (disable iff (!rst_ni)
+      $past(rst_ni) |-> irq_o == $past(|(status_q & irq_enable_q)));
 
   for (genvar b = 0; b < StatusBits; b++) begin : g_status_checks
     a_status_set_wins :

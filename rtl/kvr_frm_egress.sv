@@ -118,10 +118,23 @@ module kvr_frm_egress
     wr_entry.user.first = row_i.user.first || first_q;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      fifo_q[wr_ptr_q] <= wr_entry;
+  // One clock gate per entry replaces a hold multiplexer on every bit
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
+    logic   entry_clk;
+    entry_t entry_q;
+
+    kvr_icg u_icg (
+        .clk_i    (clk_i),
+        .en_i     (push && (wr_ptr_q == addr_t'(entry))),
+        .test_en_i(1'b0),
+        .clk_o    (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= wr_entry;
     end
+
+    assign fifo_q[entry] = entry_q;
   end
 
   // ===========================================================================

@@ -27,8 +27,9 @@ OFFSETS    := $(foreach o,0 1 2 3 4 5 6 7,$(MAIN)~offsets~offset_base~$(o))
 ORDERS     := $(foreach p,$(shell seq 0 23),$(MAIN)~lane_order~perm~$(p))
 CASES      := link_basic loopback max_skew skew_beyond gaps alignment_errors fec_overwrite \
               far_reset far_toggle switch_basic refuse_timeout late_accept refused_writes \
-              rewrite_unaligned all_rows underrun_overflow reset_mid enables_mid line_errors \
-              switch_many
+              rewrite_unaligned countdown_unread all_rows underrun_overflow reset_mid enables_mid line_errors \
+              switch_many order_table_check order_switch_boundary order_status_clear \
+              order_counter_clear order_enable_transfer order_read_write irq_level access_after_reset
 TEST_RUNS  := $(foreach c,$(CASES),$(MAIN)~$(c)) $(OFFSETS) $(ORDERS) $(DEFAULT)~link_basic
 PARAM_RUNS := $(foreach b,$(PARAMS),$(b)~link_basic $(b)~switch_basic)
 PERF_RUNS  := $(foreach p,1020 765 127,$(DEFAULT)~perf~rows~$(p))
@@ -40,7 +41,8 @@ QUICK_RUNS := $(foreach c,link_basic alignment_errors far_toggle switch_basic re
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL \
                    --x-assign unique --x-initial unique --timescale 1ns/1ps \
-                   --top-module kvr_frm_tb -j $(BUILD_JOBS)
+                   --top-module kvr_frm_tb -j $(BUILD_JOBS) \
+                   --output-split 20000 --output-split-cfuncs 500
 
 part  = $(word $(1),$(subst ~, ,$(2)))
 field = $(patsubst $(1)%,%,$(filter $(1)%,$(subst _, ,$(2))))
@@ -90,9 +92,14 @@ define run_list
 	done; echo "frm: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 endef
 
+# Lock time of section 13, from the runs that start from any offset, order,
+# skew and gaps
+LOCK_RUNS  := $(OFFSETS) $(ORDERS) $(foreach c,link_basic loopback max_skew gaps,$(MAIN)~$(c))
+
 test: $(foreach b,$(call builds_of,$(TEST_RUNS)),$(BUILD)/$(b)/Vkvr_frm_tb)
 	@$(PYTHON) $(FRM)/model/test_model.py
 	$(call run_list,$(TEST_RUNS))
+	@$(PYTHON) $(FRM)/tb/kvr_frm_perf.py --lock $(addprefix $(BUILD)/runs/,$(LOCK_RUNS))
 
 params: $(foreach b,$(call builds_of,$(PARAM_RUNS)),$(BUILD)/$(b)/Vkvr_frm_tb)
 	$(call run_list,$(PARAM_RUNS))

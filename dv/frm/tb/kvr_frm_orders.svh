@@ -39,8 +39,8 @@
     logic irq;
   } order_sample_t;
 
-  // Cycle label: the value read in the active region of an edge names the
-  // cycle that ends at that edge, for the monitor and for the case tasks alike.
+  // The value of order_cycle read in the active region of an edge names the
+  // cycle that ends at that edge, for the monitor and the case tasks alike.
   longint          order_cycle = 0;
 
   order_sample_t   order_samples     [Ends][OrderHistory];
@@ -55,7 +55,7 @@
   order_beat_t     order_out_beats   [Ends][$];
   longint          order_latency     [Ends];
 
-  // Reset release: edge 1 and the first handshakes after it
+  // Edge 1 after a reset and the first handshakes after it
   longint          order_release     [Ends];
   longint          order_aw_accept   [Ends];
   longint          order_w_accept    [Ends];
@@ -359,8 +359,8 @@
     end
   endtask
 
-  // A table write whose response the specification fixes, then the entry
-  // read back: a refused write changes nothing
+  // A table write whose response the specification fixes, and the entry read
+  // back, which a refused write leaves unchanged
   task automatic order_expect_table(int e, int unsigned mode, int unsigned value,
                                     logic [1:0] expected, string what);
     order_access_t access;
@@ -764,7 +764,7 @@
       event_cycle = idle_row + event_offset;
       hits[int'(clear.serve - event_cycle)]++;
 
-      // Predicted STATUS.UNDERRUN: set before the clear, cleared from the
+      // STATUS.UNDERRUN is predicted set before the clear, cleared from the
       // cycle after it, and set again from the cycle after the event when the
       // event is in or after the serve cycle. The irq lag is the one measured
       // above, so a wrong lag fails once and the order is still checked.
@@ -789,7 +789,7 @@
     end
 
     if (counter) begin
-      // One increment per frame and the clear winning its own cycle: the
+      // With one increment per frame and the clear winning its own cycle, the
       // counts read 1 up to some offset and 0 from there on
       zero_from = 99;
       foreach (values[i]) begin
@@ -965,9 +965,10 @@
     order_read(e, RegStatus, access);
   endtask
 
-  // Checks irq of end e against the host log from index `first`: exact one
-  // cycle after every STATUS read, set two cycles after a refused write, and
-  // never falling between two accesses that can lower it.
+  // Checks irq of end e against the host log from index `first`. It must
+  // match STATUS and IRQ_ENABLE one cycle after every STATUS read, be set two
+  // cycles after a refused write, and never fall between two accesses that
+  // can lower it.
   task automatic order_check_irq(int e, int unsigned first, logic [9:0] enable_start);
     logic [9:0] enable;
     longint     segment_start;
@@ -1049,10 +1050,6 @@
         wait_frames(2);
         repeat ($urandom % M) @(posedge clk);
         source_on[e] = 1'b0;
-
-        // Reset falls between edges, so the traces never see a transfer in
-        // the edge where reset is asserted
-        @(negedge clk);
         reset_end(e, 1 + $urandom % 4);
         order_quick(e);
         if (kind == 0) begin
@@ -1077,6 +1074,10 @@
         kvr_tb_pkg::check(order_presented_at_release[e],
                           $sformatf("end %s: access not presented at edge 1", end_name[e]));
         start_end(e, 0, 1'b0);
+
+        // The far receiver loses lock on the restarted stream only after
+        // four missing patterns, so wait past that before the next reset
+        wait_frames(6);
         order_wait_aligned(0, 12);
         order_wait_aligned(1, 12);
       end
@@ -1088,8 +1089,8 @@
   // order_read_write
   // ===========================================================================
 
-  // Write and read of IRQ_ENABLE presented in one cycle: the write is served
-  // first and the read returns the new value
+  // Write and read of IRQ_ENABLE are presented in one cycle, so the write is
+  // served first and the read returns the new value
   task automatic order_read_write();
     logic [31:0] value;
     logic [31:0] data;
