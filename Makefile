@@ -11,12 +11,17 @@ RTL_F   := $(ROOT)/rtl/kvr_top.f
 UNITS   := ram rot wram cnu sched csr ingest egress
 
 BPS_F   := $(ROOT)/rtl/kvr_bps_top.f
+FRM_F   := $(ROOT)/rtl/kvr_frm_top.f
+
+# Kinvara-FRM lint builds as l<NumLanes>_m<LaneFrameWords>_d<DeskewDepth>
+FRM_LINT_BUILDS := l4_m1024_d128 l2_m256_d64 l8_m4096_d128
+FRM_UNITS       := lane deskew
 
 # Shipped builds: default (ZMax 128) and layout (ZMax 32)
 LINT_BUILDS := 128 32
 
 # CI targets run one after another while the proofs run beside them
-CI_STEPS    := coverage mutants params bps-params bps-mutants
+CI_STEPS    := coverage mutants params bps-params bps-mutants frm-test
 
 # Compiler cache for every simulator build below this folder. Verilator
 # rewrites all of its C++ files on each run, so make alone would recompile
@@ -31,7 +36,8 @@ endif
         gate-smoke gate-xcheck clean \
         bps-lint bps-elab bps-test bps-unit-tests bps-params bps-perf bps-accuracy bps-synth \
         bps-mutants bps-equivalence bps-pnr bps-gate-smoke bps-gate-xcheck bps-coverage \
-        bps-formal
+        bps-formal \
+        frm-lint frm-elab frm-test frm-unit-tests frm-params frm-perf frm-synth frm-mutants model
 
 # =============================================================================
 # CI entry
@@ -41,7 +47,7 @@ endif
 # coverage builds, which keep the assertions of the plain builds and fail on
 # any failed run. The proofs take one or two cores, so they run beside the
 # simulations.
-ci: lint elab sw-check model-tests bps-lint bps-elab
+ci: lint elab sw-check model-tests bps-lint bps-elab frm-lint frm-elab
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory formal bps-formal > $(BUILD)/ci-formal.log 2>&1 & formal=$$!; \
 	status=0; \
@@ -196,3 +202,47 @@ bps-pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# =============================================================================
+# Kinvara-FRM
+# =============================================================================
+
+frm-lint:
+	@set -e; for b in $(FRM_LINT_BUILDS); do \
+	  defines="+define+KVR_FRM_LANES=$$(echo $$b | sed 's/^l\([0-9]*\)_.*/\1/')"; \
+	  defines="$$defines +define+KVR_FRM_FRAME_WORDS=$$(echo $$b | sed 's/.*_m\([0-9]*\)_.*/\1/')"; \
+	  defines="$$defines +define+KVR_FRM_DESKEW_DEPTH=$$(echo $$b | sed 's/.*_d\([0-9]*\)$$/\1/')"; \
+	  echo "lint: verilator kvr_frm_top $$b"; \
+	  verilator --lint-only -Wall $$defines -F $(FRM_F) $(ROOT)/rtl/kvr_frm_lint.vlt --top-module kvr_frm_top; \
+	  echo "lint: slang kvr_frm_top $$b"; \
+	  slang -q $$(echo $$defines | sed 's/+define+/-D/g') -F $(FRM_F) --top kvr_frm_top; \
+	done
+	@echo "lint: clean"
+
+frm-elab:
+	@mkdir -p $(BUILD)/frm-elab
+	KVR_TOP=kvr_frm_top yosys -q -l $(BUILD)/frm-elab/yosys.log -c $(ROOT)/syn/elab.tcl
+	@echo "elab: clean"
+
+frm-test: frm-unit-tests
+	$(PYTHON) $(ROOT)/sw/check_frm_regs.py
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/frm test BUILD=$(BUILD)/frm JOBS=$(JOBS)
+
+frm-unit-tests:
+	@set -e; for unit in $(FRM_UNITS); do \
+	  echo "unit: frm $$unit"; \
+	  $(MAKE) --no-print-directory -C $(ROOT)/dv/frm/unit/$$unit test BUILD=$(BUILD)/frm-unit/$$unit; \
+	done
+
+frm-params frm-perf: frm-%:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/frm $* BUILD=$(BUILD)/frm JOBS=$(JOBS)
+
+frm-synth:
+	$(MAKE) --no-print-directory -C $(ROOT)/syn frm-synth BUILD=$(BUILD)/frm-synth
+
+frm-mutants:
+	$(PYTHON) $(ROOT)/dv/mutants/run.py --block frm --build $(BUILD)/frm-mutants --jobs 4
+
+# Switching protocol models, outside CI
+model:
+	$(MAKE) --no-print-directory -C $(ROOT)/dv/frm/model model BUILD=$(BUILD)/frm-model

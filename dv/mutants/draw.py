@@ -8,7 +8,7 @@ Run once per block; later draws only append rows (--add, with --control and
 --datapath counts, and --changed to draw on the lines that a change touched).
 New ids continue from the largest id in the table. The table of each block
 sits beside this script (mutants.tsv for the decoder, bps_mutants.tsv for
-Kinvara-BPS): id, unit, file, line, old text, new text, test.
+Kinvara-BPS, frm_mutants.tsv for Kinvara-FRM): id, unit, file, line, old text, new text, test.
 """
 
 import argparse
@@ -29,6 +29,10 @@ BLOCKS = {
             ("kvr_bps_csr", "kvr_bps_ingest", "kvr_bps_egress", "kvr_bps_track"),
             ("kvr_bps_metric", "kvr_bps_window", "kvr_bps_derot"),
             "bps/test"),
+    "frm": (HERE / "frm_mutants.tsv",
+            ("kvr_frm_csr", "kvr_frm_switch", "kvr_frm_egress"),
+            ("kvr_frm_lane", "kvr_frm_deskew", "kvr_frm_deframe", "kvr_frm_tx"),
+            "frm/quick"),
 }
 
 # Fixed operator list, tried in order starting at a per-row offset

@@ -30,6 +30,7 @@ ROOT = HERE.parents[1]
 BLOCKS = {
     "ldpc": (HERE / "mutants.tsv", HERE / "waivers.tsv", "kvr_top"),
     "bps": (HERE / "bps_mutants.tsv", HERE / "bps_waivers.tsv", "kvr_bps_top"),
+    "frm": (HERE / "frm_mutants.tsv", HERE / "frm_waivers.tsv", "kvr_frm_top"),
 }
 COPY = ["rtl", "dv", "sw", "syn", "Makefile"]
 
@@ -89,6 +90,9 @@ def run_test(test, src, work, limit, make_jobs, mutant=False):
         command = ["make", "-C", str(src / "dv" / "bps"), name, f"BUILD={work / 'build'}",
                    f"JOBS={make_jobs}", f"BUILD_JOBS={make_jobs}",
                    f"CASES={work.parent / f'cases-{name}'}"] + (["FAIL_FAST=1"] if mutant else [])
+    elif kind == "frm":
+        command = ["make", "-C", str(src / "dv" / "frm"), name, f"BUILD={work / 'build'}",
+                   f"JOBS={make_jobs}", f"BUILD_JOBS={make_jobs}"]
     else:
         command = ["make", "-C", str(src / "dv" / "tb"), "test", f"CASE={name}",
                    f"BUILD={work / 'build'}", f"JOBS={make_jobs}"]
