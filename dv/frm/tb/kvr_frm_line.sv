@@ -33,6 +33,12 @@ module kvr_frm_line #(
   int unsigned error_ppm = 0;
   bit          fec_random = 1'b0;
 
+  // Every countdown frame and the switch frame after them get a bad overhead
+  // CRC on every lane
+  bit          hide_countdown = 1'b0;
+  bit          hiding = 1'b0;
+  bit          hide_now = 1'b0;
+
   // Lanes in an outage: their words are lost and their valid is low
   bit          [Lanes-1:0] stopped = '0;
 
@@ -61,6 +67,9 @@ module kvr_frm_line #(
   // ===========================================================================
 
   logic [31:0] words  [Lanes][$];
+  longint unsigned due[Lanes][$];
+  int unsigned delay  [Lanes];
+  longint unsigned now = 0;
   logic [31:0] carry  [Lanes];
   longint      next_error[Lanes];
   int          frame = -1;
@@ -75,14 +84,15 @@ module kvr_frm_line #(
     return longint'($floor($ln(uniform) / $ln(1.0 - real'(error_ppm) / 1.0e6)));
   endfunction
 
-  // Lane set-up: skew words of random data ahead of the source queue of each
-  // output lane, then the first bits of the offset
+  // Lane set-up: the skew of an output lane delays every word of its source
+  // by that many cycles, and the offset starts with random bits
   task automatic start();
-    for (int lane = 0; lane < Lanes; lane++) words[lane].delete();
     for (int out = 0; out < Lanes; out++) begin
-      for (int word = 0; word < int'(skew[out]); word++) words[perm[out]].push_back($urandom);
-      carry[out]      = $urandom;
-      next_error[out] = draw_gap();
+      words[perm[out]].delete();
+      due[perm[out]].delete();
+      delay[perm[out]] = skew[out];
+      carry[out]       = $urandom;
+      next_error[out]  = draw_gap();
     end
     frame   = -1;
     row     = 0;
@@ -116,15 +126,23 @@ module kvr_frm_line #(
     return mask;
   endfunction
 
-  always @(posedge clk_i) begin
+  // One process per edge: rows are taken first, then the lanes are served,
+  // so a lane without skew passes a word on at the edge that took it
+  task automatic take_row();
     if (started && tx_valid_i && tx_ready_o) begin
       if (tx_kind_i == KindAlign) begin
         frame++;
         row = 0;
       end
+      // Row 3 holds CD in bits 23:21 and the CRC in bits 7:0
+      if (hide_countdown && row == 3) begin
+        if (tx_data_i[23:21] != 3'd0) hiding = 1'b1;
+        else if (hiding) hide_now = 1'b1;
+      end
       for (int lane = 0; lane < Lanes; lane++) begin
         logic [31:0] word;
         word = tx_data_i[lane*32+:32];
+        if (hide_countdown && row == 3 && (hiding || hide_now)) word ^= 32'h0000_0001;
         if (fec_random && tx_kind_i == KindFec) word = $urandom;
         foreach (replacements[i]) begin
           if (replacements[i].frame == frame && replacements[i].row == row &&
@@ -138,25 +156,35 @@ module kvr_frm_line #(
         end
         word ^= random_errors(lane);
         words[lane].push_back(word);
+        due[lane].push_back(now + delay[lane]);
+      end
+      if (hide_now) begin
+        hiding   = 1'b0;
+        hide_now = 1'b0;
       end
       row++;
     end
     tx_ready_o <= started && ($urandom % 100 < ready_percent);
-  end
+  endtask
 
   // ===========================================================================
   // Receive side: per-lane bit offset and gaps
   // ===========================================================================
 
   always @(posedge clk_i) begin
+    take_row();
     for (int out = 0; out < Lanes; out++) begin
       int unsigned source;
       logic [31:0] word;
       source = perm[out];
-      if (stopped[out] && words[source].size() != 0) void'(words[source].pop_front());
-      if (started && !stopped[out] && words[source].size() != 0 &&
+      if (stopped[out] && words[source].size() != 0) begin
+        void'(words[source].pop_front());
+        void'(due[source].pop_front());
+      end
+      if (started && !stopped[out] && words[source].size() != 0 && due[source][0] <= now &&
           ($urandom % 100 >= gap_percent[out])) begin
         word = words[source].pop_front();
+        void'(due[source].pop_front());
         if (offset[out] == 0) begin
           rx_data_o[out*32+:32] <= word;
         end else begin
@@ -169,6 +197,7 @@ module kvr_frm_line #(
         rx_valid_o[out] <= 1'b0;
       end
     end
+    now++;
   end
 
 endmodule
