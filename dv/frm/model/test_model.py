@@ -1,0 +1,680 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# test_model.py : self-tests of the Kinvara-FRM reference model
+# -----------------------------------------------------------------------------
+
+import os
+import sys
+import tempfile
+import traceback
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import kvr_frm_check as kc  # noqa: E402
+import kvr_frm_model as km  # noqa: E402
+import kvr_frm_synth as ks  # noqa: E402
+
+TESTS = []
+
+
+def test(function):
+    TESTS.append(function)
+    return function
+
+
+# =============================================================================
+# Independent references
+# =============================================================================
+
+def crc_bitwise(bits, init):
+    """CRC-8 x^8 + x^2 + x + 1 over a list of bits, first bit first."""
+    register = [(init >> (7 - index)) & 1 for index in range(8)]
+    for bit in bits:
+        feedback = register[0] ^ bit
+        register = register[1:] + [0]
+        if feedback:
+            register[7] ^= 1
+            register[6] ^= 1
+            register[5] ^= 1
+    return sum(bit << (7 - index) for index, bit in enumerate(register))
+
+
+def bits_of(value, width):
+    return [(value >> (width - 1 - index)) & 1 for index in range(width)]
+
+
+def payload_rows_accumulator(rows, data_rows):
+    """Payload flags from a running accumulator of P per row."""
+    flags = []
+    total = 0
+    for _ in range(data_rows):
+        before = total // data_rows
+        total += rows
+        flags.append(total // data_rows > before)
+    return flags
+
+
+def bip_by_bits(frame, kinds):
+    """BIP-8 per lane as the even parity of every bit position of the bytes."""
+    result = []
+    for lane in range(frame.shape[1]):
+        parity = [0] * 8
+        for row in range(1, frame.shape[0]):
+            if kinds[row] == km.KIND_FEC:
+                continue
+            word = int(frame[row, lane])
+            for byte in range(4):
+                value = (word >> (8 * byte)) & 0xFF
+                for bit in range(8):
+                    parity[bit] ^= (value >> bit) & 1
+        result.append(sum(bit << index for index, bit in enumerate(parity)))
+    return result
+
+
+def expect_mismatch(function, text):
+    try:
+        function()
+    except km.Mismatch as error:
+        assert text in str(error), f'"{text}" not in "{error}"'
+        return str(error)
+    raise AssertionError(f'no mismatch, expected one with "{text}"')
+
+
+# =============================================================================
+# Frame arithmetic
+# =============================================================================
+
+@test
+def payload_rule():
+    for data_rows in (28, 252, 1020, 4092):
+        for rows in sorted({1, 2, 3, 7, data_rows // 8, data_rows // 2, data_rows * 3 // 4,
+                            data_rows - 1, data_rows}):
+            mask = km.payload_mask(rows, data_rows)
+            assert list(mask) == payload_rows_accumulator(rows, data_rows), (rows, data_rows)
+            assert int(mask.sum()) == rows, (rows, data_rows)
+            assert mask[-1], (rows, data_rows)
+            index = np.flatnonzero(mask)
+            if len(index) > 1:
+                gaps = np.diff(index)
+                assert gaps.max() - gaps.min() <= 1, (rows, data_rows, set(gaps))
+            for width in (1, 5, min(64, data_rows)):
+                counts = np.convolve(mask.astype(int), np.ones(width, int), 'valid')
+                low = (width * rows) // data_rows
+                assert counts.min() >= low and counts.max() <= low + 1, (rows, data_rows, width)
+
+
+@test
+def alignment_pattern_autocorrelation():
+    signs = [1 if km.ALIGN_PATTERN >> (31 - index) & 1 else -1 for index in range(32)]
+    for shift in range(1, 32):
+        total = sum(signs[index] * signs[index + shift] for index in range(32 - shift))
+        assert abs(total) <= 3, (shift, total)
+
+
+@test
+def crc_check_value():
+    message = list(b'123456789')
+    reference_bits = [bit for byte in message for bit in bits_of(byte, 8)]
+    assert crc_bitwise(reference_bits, 0x00) == 0xF4
+    preset = [message[0] ^ 0xFF] + message[1:]
+    preset_bits = [bit for byte in preset for bit in bits_of(byte, 8)]
+    assert crc_bitwise(reference_bits, 0xFF) == crc_bitwise(preset_bits, 0x00)
+
+
+@test
+def crc_matches_bitwise():
+    rng = np.random.default_rng(7)
+    values = rng.integers(0, 1 << 63, 400, dtype=np.uint64) << np.uint64(1)
+    values |= rng.integers(0, 2, 400, dtype=np.uint64)
+    values = np.concatenate([values, np.array([0, (1 << 64) - 1, 1 << 63, 0xFF00], np.uint64)])
+    crcs = km.crc8(values)
+    for value, crc in zip(values, crcs):
+        assert int(crc) == crc_bitwise(bits_of(int(value) >> 8, 56), 0xFF), hex(int(value))
+    overhead = km.Overhead(fc=0x12, mode=3, rows=765, req=1, req_id=1, req_mode=5, req_rows=127,
+                           cd=4, ack=2, ack_id=1, ack_mode=6)
+    value = overhead.pack()
+    assert km.Overhead.unpack(value) == km.Overhead(**{**overhead.__dict__,
+                                                       'crc': value & 0xFF})
+    assert value & 0xFF == crc_bitwise(bits_of(value >> 8, 56), 0xFF)
+    assert km.Overhead.unpack(value).crc_good()
+    assert not km.Overhead.unpack(value ^ (1 << 40)).crc_good()
+
+
+@test
+def bip_matches_bit_parity():
+    rng = np.random.default_rng(11)
+    cfg = km.FrmConfig(4, 64, 8, 8, 8)
+    for rows in (cfg.data_rows, 45, 1):
+        frame = rng.integers(0, 1 << 32, (cfg.frame_words, cfg.lanes), dtype=np.uint64) \
+            .astype(np.uint32)
+        kinds = np.concatenate([[0, 1, 2, 2], km.data_kinds(rows, cfg.data_rows)])
+        assert list(km.frame_bip(frame, kinds)) == bip_by_bits(frame, kinds)
+    assert km.marker_word(2, 0x5A) == 0x02FD5AA5
+
+
+@test
+def transmitted_frame_layout():
+    cfg = km.FrmConfig(2, 32, 8, 8, 8)
+    beats = np.arange(2 * 28, dtype=np.uint32).reshape(28, 2) + 1
+    overhead = km.Overhead(fc=5, mode=1, rows=21)
+    frame, kinds, taken = km.build_frame(cfg, overhead, [0x11, 0x22], beats, idle=[27])
+    assert taken == 20
+    assert list(frame[0]) == [km.ALIGN_PATTERN] * 2
+    assert list(frame[1]) == [0x00FF11EE, 0x01FE22DD]
+    assert (int(frame[2][0]) << 32 | int(frame[3][0])) == overhead.pack()
+    assert kinds[-1] == km.KIND_IDLE and not np.any(frame[-1])
+    fec = kinds == km.KIND_FEC
+    assert int(fec.sum()) == 7 and not np.any(frame[fec])
+
+
+@test
+def timeline_edges():
+    line = km.Timeline(0)
+    line.set(10, 5)
+    line.set(20, 7)
+    assert [line.at(cycle) for cycle in (-50, 9, 10, 19, 20, 99)] == [0, 0, 5, 5, 7, 7]
+    assert line.during(-50, -40) == [0] and line.during(9, 10) == [0, 5]
+    assert line.during(12, 25) == [5, 7] and line.during(30, 40) == [7]
+
+
+# =============================================================================
+# Switch protocol
+# =============================================================================
+
+def table_with(**entries):
+    table = [0] * km.NUM_MODES
+    for key, value in entries.items():
+        table[int(key[1:])] = value
+    return table
+
+
+@test
+def protocol_accept_and_countdown():
+    table = table_with(m1=100, m2=50)
+    protocol = km.SwitchProtocol()
+    protocol.start(1)
+    assert protocol.frame(16) == (1, 0, 0, 0, 0, 0)
+    assert not protocol.request(1, table, True)
+    assert not protocol.request(3, table, True)
+    assert not protocol.request(2, table, False)
+    assert protocol.request(2, table, True)
+    assert not protocol.request(2, table, True)
+    assert protocol.frame(16) == (1, 1, 1, 2, 50, 0)
+    protocol.answer(km.ACK_ACCEPT, 0, 2, 3)
+    assert protocol.state == km.TX_REQUEST
+    protocol.answer(km.ACK_ACCEPT, 1, 2, 3)
+    fields = [protocol.frame(16) for _ in range(5)]
+    assert [item[5] for item in fields] == [3, 2, 1, 0, 0]
+    assert fields[3] == (2, 0, 1, 0, 0, 0)
+    assert protocol.tx_switches == 1 and protocol.failed == 0
+
+
+@test
+def protocol_refuse_timeout_and_stale_accept():
+    table = table_with(m1=100, m2=50, m4=20)
+    protocol = km.SwitchProtocol()
+    protocol.start(1)
+    assert protocol.request(2, table, True)
+    protocol.frame(3)
+    protocol.answer(km.ACK_REFUSE, 1, 2, 4)
+    assert protocol.frame(3) == (1, 0, 1, 0, 0, 0) and protocol.failed == 1
+
+    assert protocol.request(4, table, True)
+    sent = [protocol.frame(3) for _ in range(4)]
+    assert [item[1] for item in sent] == [1, 1, 1, 0] and protocol.failed == 2
+    protocol.answer(km.ACK_ACCEPT, 0, 4, 4)
+    assert protocol.frame(3) == (1, 0, 0, 0, 0, 0)
+
+    assert protocol.request(4, table, True)
+    protocol.answer(km.ACK_ACCEPT, 0, 4, 4)
+    assert protocol.frame(3)[1:3] == (1, 1) and protocol.state == km.TX_REQUEST
+
+
+def run_protocol_check(overheads, reads, switches, start_mode=1, table=None, switch_cfg=0x0302):
+    """TransmitCheck rules on frames whose row 0 goes out every 100 cycles."""
+    cfg = km.FrmConfig(2, 32, 8, 8, 8)
+    host = km.HostState(cfg)
+    for entry, value in enumerate(table or table_with(m1=28, m2=14, m3=7)):
+        host.table[entry].set(0, value)
+    host.start_mode.set(0, start_mode)
+    host.switch_cfg.set(0, switch_cfg)
+    host.ctrl.set(10, 1)
+    host.switches = switches
+
+    class Reads:
+        pass
+
+    receiver = Reads()
+    receiver.reads = [km.ReadOverhead(cycle, cycle + 5, item) for cycle, item in reads]
+    receiver.answer = km.Timeline((0, 0, 0))
+    check = km.TransmitCheck(cfg, host, receiver)
+    frames = [km.TxFrame(0, 100 + 100 * index, item, True) for index, item in enumerate(overheads)]
+    check._protocol(0, 10, None, frames)
+    return check
+
+
+def oh(fc, mode=1, req=0, req_id=0, req_mode=0, req_rows=0, cd=0, ack=0, ack_id=0, ack_mode=0):
+    return km.Overhead(fc=fc, mode=mode, rows=0, req=req, req_id=req_id, req_mode=req_mode,
+                       req_rows=req_rows, cd=cd, ack=ack, ack_id=ack_id, ack_mode=ack_mode)
+
+
+@test
+def protocol_rules_of_the_checker():
+    accept = oh(0, ack=km.ACK_ACCEPT, ack_id=1, ack_mode=2)
+    good = [oh(0), oh(1, req=1, req_id=1, req_mode=2, req_rows=14),
+            oh(2, req=1, req_id=1, req_mode=2, req_rows=14, cd=2),
+            oh(3, req=1, req_id=1, req_mode=2, req_rows=14, cd=1), oh(4, mode=2, req_id=1)]
+    check = run_protocol_check(good, [(240, accept)], [(150, 2)])
+    assert len(check.events['tx_switch']) == 1
+
+    # Countdown with no accept, or with a stale one
+    expect_mismatch(lambda: run_protocol_check(good, [], [(150, 2)]), 'no accept')
+    stale = oh(0, ack=km.ACK_ACCEPT, ack_id=0, ack_mode=2)
+    expect_mismatch(lambda: run_protocol_check(good, [(240, stale)], [(150, 2)]), 'no accept')
+
+    # Accept read long before the frame that should start the countdown
+    late = good[:2] + [oh(2, req=1, req_id=1, req_mode=2, req_rows=14)]
+    expect_mismatch(lambda: run_protocol_check(late, [(205, accept)], [(150, 2)]),
+                    'expected a countdown')
+
+    # Timeout at T = 3 frames
+    timeout = [oh(0)] + [oh(index, req=1, req_id=1, req_mode=2, req_rows=14)
+                         for index in range(1, 4)] + [oh(4, req_id=1)]
+    check = run_protocol_check(timeout, [], [(150, 2)])
+    assert len(check.events['fail_switch']) == 1
+    longer = timeout[:4] + [oh(4, req=1, req_id=1, req_mode=2, req_rows=14)]
+    expect_mismatch(lambda: run_protocol_check(longer, [], [(150, 2)]), 'expected to end')
+    early = timeout[:3] + [oh(3, req_id=1)]
+    expect_mismatch(lambda: run_protocol_check(early, [], [(150, 2)]), 'no refuse')
+
+    # Refuse ends the request
+    refuse = oh(0, ack=km.ACK_REFUSE, ack_id=1, ack_mode=2)
+    ended = timeout[:2] + [oh(2, req_id=1)]
+    assert run_protocol_check(ended, [(240, refuse)], [(150, 2)]).events['fail_switch']
+
+    # REQ_ID must toggle and REQ_ROWS follow the table
+    expect_mismatch(lambda: run_protocol_check([oh(0), oh(1, req=1, req_id=0, req_mode=2,
+                                                            req_rows=14)], [], [(150, 2)]),
+                    'REQ_ID')
+    expect_mismatch(lambda: run_protocol_check([oh(0), oh(1, req=1, req_id=1, req_mode=2,
+                                                            req_rows=13)], [], [(150, 2)]),
+                    'REQ_ROWS')
+    expect_mismatch(lambda: run_protocol_check([oh(0), oh(2)], [], []), 'FC')
+
+
+# =============================================================================
+# Round trip through the line
+# =============================================================================
+
+def transmit(cfg, cycles, rows_by_mode, mode, rng, client_rate=1.0, all_rows=False):
+    tx = km.Transmitter(cfg)
+    table = [0] * km.NUM_MODES
+    table[mode] = rows_by_mode
+    tx.enable(mode)
+    tx.end_cycle(None)
+    client = []
+    line_cycles = []
+    line_rows = []
+    kinds = []
+    for cycle in range(1, cycles):
+        pushed = None
+        if tx.tready and rng.random() < client_rate:
+            pushed = rng.integers(0, 1 << 32, cfg.lanes, dtype=np.uint64).astype(np.uint32)
+            client.append(pushed)
+        tx.present()
+        kind, _, words = tx.transfer(table, (0, 0, 0), km.SWITCH_CFG_RESET)
+        line_cycles.append(cycle)
+        line_rows.append(words.copy())
+        kinds.append(kind)
+        tx.end_cycle(pushed)
+    return (table, np.array(client, np.uint32), np.array(line_cycles, np.int64),
+            np.array(line_rows, np.uint32), np.array(kinds))
+
+
+def receive(cfg, table, records, ctrl=2):
+    host = km.HostState(cfg)
+    for entry, value in enumerate(table):
+        host.table[entry].set(0, value)
+    host.ctrl.set(0, ctrl)
+    cycles = np.array([record[0] for record in records], np.int64)
+    masks = np.array([record[1] for record in records], np.int64)
+    words = np.array([record[2] for record in records], np.uint32).reshape(-1, cfg.lanes)
+    return km.Receiver(cfg, host).run(cycles, masks, words, int(cycles[-1]) + 1)
+
+
+def delivered(receiver):
+    data = np.concatenate([delivery.data for delivery in receiver.deliveries])
+    user = np.concatenate([delivery.user for delivery in receiver.deliveries])
+    return data, user
+
+
+def sure(events):
+    return [event for event in events if not event.optional]
+
+
+def contiguous_in(run, sent):
+    start = np.flatnonzero(np.all(sent == run[0], axis=1))
+    return any(np.array_equal(sent[index:index + len(run)], run) for index in start)
+
+
+@test
+def round_trip_offset_skew_permutation():
+    cfg = km.FrmConfig(4, 256, 64, 8, 8)
+    rng = np.random.default_rng(5)
+    table, client, cycles, rows, kinds = transmit(cfg, 256 * 12, 189, 2, rng)
+    setup = ks.LineSetup(offsets=[0, 7, 31, 16], skews=[0, 30, 12, 5], permutation=[2, 0, 3, 1],
+                         valid_rate=0.97)
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng))
+    data, user = delivered(receiver)
+    assert len(data) >= 189 * 6, len(data)
+    assert contiguous_in(data, client)
+    assert np.all(user >> 3 == 2) and not np.any(user & km.USER_LOSS)
+    first = np.flatnonzero(user & km.USER_FIRST)
+    assert np.all(np.diff(first) == 189)
+    lane_numbers = [runs[0].numbers.values[-1] for runs in receiver.lanes]
+    assert lane_numbers == [1, 3, 0, 2], lane_numbers
+    offsets = [runs[0].states.values[-1][1] for runs in receiver.lanes]
+    assert offsets == [0, 7, 31, 16], offsets
+    assert not any(sure(receiver.events[name]) for name in ('crc', 'fc', 'skew', 'align_loss',
+                                                            'drop_frame', 'mismatch'))
+    assert not any(receiver.bip_events)
+
+
+@test
+def round_trip_every_offset_and_all_rows():
+    cfg = km.FrmConfig(2, 64, 8, 8, 8)
+    for offset in range(32):
+        rng = np.random.default_rng(offset)
+        table, client, cycles, rows, kinds = transmit(cfg, 64 * 8, 45, 5, rng)
+        setup = ks.LineSetup(offsets=[offset, 31 - offset], skews=[0, 3], permutation=[1, 0])
+        receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng), ctrl=6)
+        data, user = delivered(receiver)
+        payload = (user & km.USER_FEC) == 0
+        assert np.all(np.diff(np.flatnonzero(user & km.USER_FIRST)) == cfg.data_rows), offset
+        assert int(np.sum(~payload)) % (cfg.data_rows - 45) == 0
+        assert not np.any(data[~payload]), offset
+        assert contiguous_in(data[payload], client), offset
+
+
+@test
+def skew_above_limit_is_counted():
+    cfg = km.FrmConfig(2, 64, 8, 8, 8)
+    rng = np.random.default_rng(3)
+    table, client, cycles, rows, kinds = transmit(cfg, 64 * 10, 60, 1, rng)
+    setup = ks.LineSetup(offsets=[3, 3], skews=[0, 5], permutation=[0, 1])
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng))
+    assert len(sure(receiver.events['skew'])) > 2 and not receiver.deliveries
+    setup = ks.LineSetup(offsets=[3, 3], skews=[0, 4], permutation=[0, 1])
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng))
+    assert not sure(receiver.events['skew']) and len(receiver.deliveries[0].data)
+
+
+@test
+def line_errors_counted_not_lost():
+    cfg = km.FrmConfig(4, 256, 64, 8, 8)
+    rng = np.random.default_rng(9)
+    table, client, cycles, rows, kinds = transmit(cfg, 256 * 40, 252, 1, rng)
+    setup = ks.LineSetup(offsets=[5, 9, 0, 30], skews=[3, 0, 9, 1], permutation=[3, 2, 1, 0],
+                         error_ratio=1e-2)
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng))
+    assert not any(runs[0].lock_losses for runs in receiver.lanes)
+    assert not receiver.events['align_loss'] and not receiver.events['mismatch']
+    assert sum(len(events) for events in receiver.bip_events) > 50
+    assert receiver.events['crc']
+    decided = [frame for frame in receiver.frames if frame['mode'] is not None]
+    assert all(frame['mode'] == 1 for frame in decided) and len(decided) >= 34
+
+
+@test
+def lost_lock_after_four_missing_patterns():
+    cfg = km.FrmConfig(2, 64, 8, 8, 8)
+    rng = np.random.default_rng(4)
+    table, client, cycles, rows, kinds = transmit(cfg, 64 * 16, 60, 1, rng)
+    damaged = rows.copy()
+    zero_rows = np.flatnonzero(kinds == km.KIND_ALIGN)
+    damaged[zero_rows[8:11], 0] ^= 0x0F000000
+    setup = ks.LineSetup(offsets=[0, 0], skews=[0, 0], permutation=[0, 1])
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, damaged, rng))
+    assert not receiver.lanes[0][0].lock_losses
+    assert len(receiver.events['drop_frame']) == 3
+    damaged[zero_rows[11], 0] ^= 0x0F000000
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, damaged, rng))
+    assert len(receiver.lanes[0][0].lock_losses) == 1
+    assert len(receiver.events['align_loss']) == 1
+
+
+@test
+def stalled_lane_fills_the_stores():
+    cfg = km.FrmConfig(2, 64, 8, 8, 8)
+    rng = np.random.default_rng(8)
+    table, client, cycles, rows, kinds = transmit(cfg, 64 * 16, 60, 1, rng)
+    setup = ks.LineSetup(offsets=[3, 9], skews=[0, 2], permutation=[0, 1])
+    records = ks.apply_line(cfg, setup, cycles, rows, rng)
+
+    # Lane 1 holds its valid low for a while and then sends what it held
+    stall_from, stall_cycles = 64 * 8 + 10, cfg.deskew_depth + 4
+    words = {0: [], 1: []}
+    for cycle, mask, row in records:
+        for lane in (0, 1):
+            if mask >> lane & 1:
+                shift = stall_cycles if lane == 1 and cycle >= stall_from else 0
+                words[lane].append((cycle + shift, int(row[lane])))
+    merged = {}
+    for lane in (0, 1):
+        for cycle, word in words[lane]:
+            merged.setdefault(cycle, {})[lane] = word
+    stalled = [(cycle, sum(1 << lane for lane in merged[cycle]),
+                np.array([merged[cycle].get(lane, 0) for lane in (0, 1)], np.uint32))
+               for cycle in sorted(merged)]
+    receiver = receive(cfg, table, stalled)
+    assert len(receiver.events['align_loss']) == 1
+    assert not any(runs[0].lock_losses for runs in receiver.lanes)
+    assert len(receiver.deliveries) == 1 and receiver.deliveries[0].cut == 'loss'
+
+    # The line runs at full rate, so lane 1 stays behind by more than the limit
+    after = [event for event in sure(receiver.events['skew']) if event.early > stall_from]
+    assert len(after) >= 4
+
+
+# =============================================================================
+# Receiver mode rules
+# =============================================================================
+
+def frame_stream(cfg, table, plan, rng):
+    """Rows of consecutive frames from (mode, fields, damage) entries.
+
+    damage maps a logical lane to a mask XORed into its overhead low word.
+    """
+    rows = []
+    bips = [0] * cfg.lanes
+    for number, (mode, fields, damage) in enumerate(plan):
+        overhead = km.Overhead(fc=number & 0xFF, mode=mode, rows=table[mode], **fields)
+        beats = rng.integers(0, 1 << 32, (cfg.data_rows, cfg.lanes), dtype=np.uint64) \
+            .astype(np.uint32)
+        frame, kinds, _ = km.build_frame(cfg, overhead, bips, beats)
+        bips = km.frame_bip(frame, kinds)
+        for lane, mask in (damage or {}).items():
+            frame[3, lane] ^= mask
+        rows.append(frame)
+    rows = np.concatenate(rows)
+    return np.arange(1, len(rows) + 1, dtype=np.int64), rows
+
+
+def decide(plan, table=None, lanes=4):
+    cfg = km.FrmConfig(lanes, 64, 8, 8, 8)
+    table = table or [0, 60, 30, 15, 0, 0, 0, 0]
+    rng = np.random.default_rng(1)
+    cycles, rows = frame_stream(cfg, table, plan, rng)
+    setup = ks.LineSetup(offsets=[0] * lanes, skews=[0] * lanes)
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng))
+    return receiver, [(frame['rule'], frame['mode']) for frame in receiver.frames]
+
+
+@test
+def mode_rules():
+    steady = [(1, {}, None)] * 6
+    receiver, rules = decide(steady + [(2, {}, None)] + [(2, {}, None)] * 2)
+    assert rules[:2] == [(2, 1), (1, 1)] and rules[-3:] == [(2, 2), (1, 2), (1, 2)], rules
+    assert len(receiver.events['mismatch']) == 1
+
+    # No good overhead keeps E, and one good one alone still confirms it
+    bad = {lane: 1 for lane in range(4)}
+    receiver, rules = decide(steady + [(1, {}, bad), (1, {}, {0: 1, 1: 1, 2: 1})] + steady)
+    assert (3, 1) in rules and rules.count((1, 1)) >= 6 and not receiver.events['drop_frame']
+    assert len(sure(receiver.events['crc'])) == 2
+
+    # A single good overhead that names another mode makes the frame unknown
+    other = [(3, {}, {lane: 1 for lane in (1, 2, 3)})]
+    table = [0, 60, 30, 15, 0, 0, 0, 0]
+    receiver, rules = decide(steady + other + steady, table)
+    assert (4, None) in rules and len(receiver.events['drop_frame']) == 1, rules
+    assert rules[rules.index((4, None)) + 1][0] == 2
+
+
+@test
+def scheduled_switch():
+    table = [0, 60, 30, 15, 0, 0, 0, 0]
+    request = dict(req=1, req_id=1, req_mode=3, req_rows=15)
+    plan = [(1, {}, None)] * 5 + [(1, dict(request, cd=cd), None) for cd in (3, 2, 1)] \
+        + [(3, {}, None)] * 4
+    receiver, rules = decide(plan, table)
+    assert rules[-4:] == [(1, 3)] * 4, rules
+    assert len(receiver.events['rx_switch']) == 1 and not receiver.events['mismatch']
+
+    # Every countdown overhead damaged but one, and the switch frame unreadable
+    bad = {lane: 1 for lane in range(4)}
+    countdown = [(1, dict(request, cd=3), None), (1, dict(request, cd=2), bad),
+                 (1, dict(request, cd=1), bad), (3, {}, bad)]
+    plan = [(1, {}, None)] * 5 + countdown + [(3, {}, None)] * 3
+    receiver, rules = decide(plan, table)
+    assert rules[-4:] == [(3, 3), (1, 3), (1, 3), (1, 3)], rules
+    assert not receiver.events['rx_switch']
+
+    # A schedule is not made for a mode whose P differs here
+    plan = [(1, {}, None)] * 5 + [(1, dict(request, req_rows=14, cd=cd), None)
+                                  for cd in (3, 2, 1)] + [(3, {}, None)] * 3
+    receiver, rules = decide(plan, table)
+    assert rules[-3:] == [(2, 3), (1, 3), (1, 3)], rules
+    assert len(receiver.events['mismatch']) == 1
+
+
+@test
+def answer_and_accepted_mode():
+    table = [0, 60, 30, 15, 0, 0, 0, 0]
+    request = dict(req=1, req_id=1, req_mode=2, req_rows=30)
+    plan = [(1, {}, None)] * 4 + [(1, request, None)] * 2 + [(1, {}, None)] * 3
+    receiver, _ = decide(plan, table)
+    answers = receiver.answer.values
+    assert (km.ACK_ACCEPT, 1, 2) in answers and answers[-1] == (km.ACK_NONE, 1, 2), answers
+    assert 2 in receiver.accept.values and receiver.accept.values[-1] is None
+    plan = [(1, {}, None)] * 4 + [(1, dict(request, req_rows=29), None)] + [(1, {}, None)] * 3
+    receiver, _ = decide(plan, table)
+    assert (km.ACK_REFUSE, 1, 2) in receiver.answer.values
+    assert 2 not in receiver.accept.values
+
+
+# =============================================================================
+# Registers and interrupt
+# =============================================================================
+
+def host_check(accesses):
+    cfg = km.FrmConfig(4, 256, 64, 8, 8)
+    host = km.apply_host(cfg, accesses)
+    receiver = km.Receiver(cfg, host)
+    check = km.HostCheck(cfg, host, receiver, km.TransmitCheck(cfg, host, receiver))
+    return host, check.writes(accesses)
+
+
+def access(cycle, write, addr, data, resp=0):
+    return km.HostAccess(cycle, write, addr, data, resp)
+
+
+@test
+def register_rules():
+    writes = [access(10, True, km.REG_IRQ_ENABLE, 1 << km.ST_REFUSED),
+              access(100, True, km.REG_SWITCH, 2, 2),
+              access(300, True, km.REG_MODE_TABLE + 8, 253, 2),
+              access(310, True, km.REG_MODE_TABLE + 8, 252),
+              access(320, True, km.REG_CTRL, 1, 2),
+              access(330, True, km.REG_SWITCH_CFG, 0x0100, 2),
+              access(340, True, 0xE0, 5, 2),
+              access(350, True, km.REG_ID, 5)]
+    reads = [access(400, False, km.REG_REFUSED, 4), access(402, False, km.REG_STATUS, 0x100),
+             access(404, False, km.REG_CAP, 256 | 4 << 13 | 6 << 17 | 3 << 21 | 3 << 25),
+             access(406, False, km.REG_ID, km.ID_VALUE),
+             access(408, False, km.REG_MODE_TABLE + 8, 252), access(410, False, 0xF0, 0, 2),
+             access(412, False, km.REG_LANE_STATUS + 28, 0)]
+    host, check = host_check(writes + reads)
+    check.reads(reads)
+    assert km.FrmConfig().cap() == 0x066E8400
+
+    for wrong in (access(400, False, km.REG_REFUSED, 3), access(402, False, km.REG_STATUS, 0),
+                  access(404, False, km.REG_CAP, 0x066E8400), access(410, False, 0xF0, 0, 0)):
+        expect_mismatch(lambda: check.reads([wrong]), 'host cycle')
+    for wrong in (access(300, True, km.REG_MODE_TABLE + 8, 253, 0),
+                  access(320, True, km.REG_CTRL, 1, 0), access(340, True, 0xE0, 5, 0)):
+        expect_mismatch(lambda: host_check([wrong]), 'resp expected')
+
+    # Counter read in the cycles after the event may see it or not
+    host, check = host_check(writes[:2])
+    check.reads([access(101, False, km.REG_REFUSED, 0), access(101, False, km.REG_REFUSED, 1)])
+    check.reads([access(100 + km.EVENT_MARGIN + 1, False, km.REG_REFUSED, 1)])
+    clear = [access(200, True, km.REG_CNT_CLEAR, 1), access(201, True, km.REG_STATUS, 0x3FF)]
+    host, check = host_check(writes[:2] + clear)
+    check.reads([access(210, False, km.REG_REFUSED, 0), access(210, False, km.REG_STATUS, 0)])
+
+
+@test
+def interrupt_follows_status():
+    writes = [access(10, True, km.REG_IRQ_ENABLE, 1 << km.ST_REFUSED),
+              access(100, True, km.REG_SWITCH, 2, 2), access(300, True, km.REG_STATUS, 0x100)]
+    host, check = host_check(writes)
+    good = (np.array([103, 302]), np.array([1, 0]))
+    kc.check_irq(host, check, good, 400, 'A')
+    for cycles, levels in (([], []), ([90, 302], [1, 0]), ([103], [1])):
+        trace = (np.array(cycles, dtype=np.int64), np.array(levels, dtype=np.int64))
+        expect_mismatch(lambda: kc.check_irq(host, check, trace, 400, 'A'), 'irq_A')
+
+
+# =============================================================================
+# Checker on model traces
+# =============================================================================
+
+@test
+def checker_passes_and_fails_synthetic_cases():
+    with tempfile.TemporaryDirectory() as folder:
+        case = os.path.join(folder, 'switch')
+        ks.stock_case(case, 'switch', 3, frames=36)
+        kc.check_case(case)
+        path = os.path.join(case, 'm_axis_B.txt')
+        lines = open(path).read().splitlines()
+        lines[200] = lines[200][:-1] + ('0' if lines[200][-1] != '0' else '1')
+        open(path, 'w').write('\n'.join(lines) + '\n')
+        expect_mismatch(lambda: kc.check_case(case), 'm_axis_B')
+        os.remove(path)
+        try:
+            kc.check_case(case)
+        except km.TraceError as error:
+            assert 'missing' in str(error)
+        else:
+            raise AssertionError('missing trace accepted')
+
+
+def main():
+    failed = 0
+    for function in TESTS:
+        try:
+            function()
+            print(f'ok      {function.__name__}')
+        except Exception:
+            failed += 1
+            print(f'FAILED  {function.__name__}')
+            traceback.print_exc()
+    print(f'{len(TESTS) - failed} passed, {failed} failed')
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
