@@ -11,52 +11,116 @@ finding with its failing case, the fix now in the Kinvara-FRM Interface
 Specification and the test or run that covers it. Cases are those of the
 Kinvara-FRM Test Plan.
 
-=====  ==================================  ========  ============================  ===========================
-ID     Failing case                        Severity  Fix                           Test or run
-=====  ==================================  ========  ============================  ===========================
-FR-1   At a bit error ratio of 1e-2 an     High      The expected alignment word   ``line_errors`` (1,000
-       exact alignment match fails on                is accepted with up to 3 bit  frames at 1e-2),
-       28% of lane frames, so lanes lose             errors. The row-0 flag comes  ``alignment_errors``
-       lock every 44 frames. A row-0 flag            from the word position. A     (3 and 4 bit errors, an
-       set by the match breaks alignment             new mode or countdown needs   overhead forged with a
-       at every errored pattern, and an              two agreeing good overheads.  good CRC on one lane)
+=====  ==================================  ========  ==============================  ==============================
+ID     Failing case                        Severity  Fix                             Test or run
+=====  ==================================  ========  ==============================  ==============================
+FR-1   At a bit error ratio of 1e-2 an     High      The expected alignment word is  ``line_errors`` (1,000 frames
+       exact alignment match fails on 28%            accepted with up to 3 bit       at 1e-2), ``alignment_errors``
+       of lane frames, so lanes lose lock            errors. The row-0 flag comes    (3 and 4 bit errors, an
+       every 44 frames. A row-0 flag set             from the word position. A new   overhead forged with a good
+       by the match breaks alignment at              mode or countdown needs two     CRC on one lane)
+       every errored pattern, and an                 agreeing good overheads.
        overhead that passes its CRC with
        errors changes the layout.
-FR-2   The far end restarts in             High      The alignment word is         ``far_reset``,
-       mid-traffic. The near lanes keep              checked on every lane at row  ``far_toggle``
-       the old position for four frames,             0, and a frame in which any
-       and marker, overhead and FEC rows             lane misses it is dropped,
-       are delivered as client data with             marked and counted.
+FR-2   The far end restarts in             High      The alignment word is checked   ``far_reset``, ``far_toggle``
+       mid-traffic. The near lanes keep              on every lane at row 0, and a
+       the old position for four frames,             frame in which any lane misses
+       and marker, overhead and FEC rows             it is dropped, marked and
+       are delivered as client data with             counted.
        no mark or count.
-FR-3   A mode number was tied to its P     High      Every overhead carries P in   Protocol models,
-       only by the request check. With the           ``ROWS``, a mode is taken or  ``rewrite_unaligned``,
-       far receiver unaligned during the             scheduled only when ``ROWS``  ``late_accept``,
-       countdown its protection lapsed,              equals the local entry, the   ``refuse_timeout``
-       its entry was rewritten, and frames           request carries a toggling
-       were parsed with the wrong P. A               ``REQ_ID`` that the answer
-       stale accept started a countdown.             echoes, and unread frames do
-                                                     not count as missing the
+FR-3   A mode number was tied to its P     High      Every overhead carries P in     Protocol models,
+       only by the request check. With               ``ROWS``, a mode is taken or    ``rewrite_unaligned``,
+       the far receiver unaligned during             scheduled only when ``ROWS``    ``late_accept``,
+       the countdown its protection                  equals the local entry, the     ``refuse_timeout``
+       lapsed, its entry was rewritten,              request carries a toggling
+       and frames were parsed with the               ``REQ_ID`` that the answer
+       wrong P. A stale accept started a             echoes, and unread frames do
+       countdown.                                    not count as missing the
                                                      request.
-FR-4   The receiver had no place for an    High      ALL_ROWS delivers every data  ``all_rows``
+FR-4   The receiver had no place for an    High      ALL_ROWS delivers every data    ``all_rows``
        external decoder: parity rows                 row with its kind and the
        never left the block.                         frame's mode in ``tuser``.
-FR-5   The BIP-8 covered the FEC rows,     Medium    The BIP-8 leaves out FEC      ``fec_overwrite``
-       which an external encoder fills               rows at both ends and is
-       after the BIP is computed.                    checked per logical lane.
-FR-6   The throughput target named an      Low       The target names P = 1,020,   ``make frm-perf``,
-       illegal P, and one tested pair of             765 and 127, and M = 256 is   ``make frm-params``
+FR-5   The BIP-8 covered the FEC rows,     Medium    The BIP-8 leaves out FEC rows   ``fec_overwrite``
+       which an external encoder fills               at both ends and is checked
+       after the BIP is computed.                    per logical lane.
+FR-6   The throughput target named an      Low       The target names P = 1,020,     ``make frm-perf``, ``make
+       illegal P, and one tested pair of             765 and 127, and M = 256 is     frm-params``
        M and ``DeskewDepth`` broke the               tested with ``DeskewDepth``
-       rule that M is at least four                  64.
-       times ``DeskewDepth``.
-=====  ==================================  ========  ============================  ===========================
+       rule that M is at least four times            64.
+       ``DeskewDepth``.
+=====  ==================================  ========  ==============================  ==============================
 
 2. Protocol models
 ==================
 
-The protocol models run with ``make model``. Their findings are listed in
-section 3 of this document.
+``make model`` runs two Murphi models with rumur, each under a limit of five
+minutes. The following table gives their sizes and results.
 
-3. Findings of the models and the tests
-=======================================
+===============  ================================================  =========  =======
+Model            Sizes                                             States     Time
+===============  ================================================  =========  =======
+``frm_switch``   Two ends, two modes, P of 1 or 2, S = 2, T = 3,   1,726,178  50 s
+                 one frame in flight per direction
+``frm_table``    One end, two modes, compare in cycle 0, receive   46,248     20 s
+                 mode at the end of cycle 2, answer and schedule
+                 at the end of cycle 3
+===============  ================================================  =========  =======
 
-No findings are recorded yet.
+The message model checks that every frame decided with a mode is decided in
+the mode and with the P it was built with, that a countdown starts only on an
+accept that the far receiver made for the running request, that every
+request ends (a liveness property), and that nothing deadlocks. A message
+that a state does not expect fails an assertion. The pipeline model checks
+that an entry under comparison never changes before its decision has taken
+effect, and that the P held with every protected mode equals the table.
+
+The message model was cut down to finish within the limit. It allows at most
+one host table write after the start, three switch requests and one loss of
+alignment in all, one frame in flight per direction, and frames that arrive
+either read or with no good overhead. A frame with one good overhead that is
+not read is left out, because rules 1 and 4 cannot decide it in a wrong
+mode. The enables, reset, START_MODE, SWITCH_CFG, the frame counter, lanes,
+BIP and delivery are not modelled. With two frames in flight and unbounded
+writes the run did not end within five minutes.
+
+3. Findings of the models
+=========================
+
+The following table gives each finding of the models, its fix and the test
+that covers it.
+
+=====  ==================================  ========  ==============================  ==============================
+ID     Failing case                        Severity  Fix                             Test or run
+=====  ==================================  ========  ==============================  ==============================
+CE-1   The countdown frames and the        High      Rule 3 does not apply while an  ``frm_switch`` with the rule,
+       switch frame reach the far end                accepted mode is held without   ``countdown_unread``
+       with a bad CRC on every lane. With            a schedule, so such a frame is
+       no schedule, rule 3 decides the               dropped by rule 4.
+       switch frame in the old mode.
+CE-2   A refused request is followed by a  High      A SWITCH write is refused       ``frm_switch`` with the rule,
+       table load at the far end and a               until the last request has      ``refuse_timeout``
+       late accept of it. The one-bit                been answered. Setting TX_EN
+       REQ_ID repeats two requests later,            marks it answered.
+       and the accept of the old request
+       starts a countdown that the far
+       end never checked.
+CE-3   A design whose checking mask is a   Medium    None in the specification,      ``order_table_check``
+       register misses a write served in             which protects from the
+       the compare cycle.                            compare cycle.
+CE-4   The specification let a write land  High      A write served in the cycle of  ``frm_table``,
+       in the compare cycle when the                 a comparison of the same entry  ``order_table_check``
+       decision came first, so the                   is refused.
+       accepted mode was held with a P
+       that the table no longer had.
+CE-5   Protection that ends in the cycle   Medium    Protection lasts up to and      ``frm_table``,
+       in which the answer is computed               including the cycle in which    ``order_table_check``
+       lets a write land with the accept.            the answer is registered.
+=====  ==================================  ========  ==============================  ==============================
+
+Setting ``HoldRule3`` or ``AnsweredOnly`` to false in ``frm_switch.m``
+reproduces CE-1 or CE-2, and the timing constants of ``frm_table.m``
+reproduce CE-3 to CE-5.
+
+The way out of CE-2 by TX_EN is not modelled. It can bring back the alias of
+CE-2 when the far end still holds the answer to the request before the last
+one, and it is listed as a known issue.

@@ -333,7 +333,11 @@ Rule 3 does not apply between an accept and the schedule of section 8.3,
 because the far end may already be counting down and a frame without a good
 overhead could be its switch frame. Such a frame is dropped by rule 4.
 
-The mode of a frame dropped for its alignment word is E. After alignment,
+A frame dropped for its alignment word still has its overheads checked, so
+its CRC errors are counted, its overhead can be read and its FC is checked.
+Its mode is E, and it is counted as dropped only when E is known. After a
+frame found unknown by rule 4, and after a loss of alignment, E is unknown,
+so the next frame needs rule 2. After alignment,
 the first frame with a mode is the first frame delivered, so the frames of a
 far end that has just started are not delivered until two lanes agree on its
 mode. RX_STATE gives the mode of the last decided frame.
@@ -359,15 +363,17 @@ Delivered rows are written into an output FIFO of ``OutFifoDepth`` beats that
 drives ``m_axis``. The AXI4-Stream rules hold: a presented beat and its marks
 stay until they are transferred. A row that finds the FIFO full is dropped,
 DROPPED_ROWS increments, STATUS.OVERFLOW is set, and the next delivered beat
-carries the loss mark. The sink must take beats at the payload rate, and the
-FIFO covers short stalls.
+carries the loss mark. A dropped row that carried FIRST passes it on with
+LOSS to the next row written, so FIRST stays on the first delivered beat of
+the frame. The sink must take beats at the payload rate, and the FIFO covers
+short stalls.
 
 7.2 Latency and rate
 --------------------
 
 With every lane valid in every cycle and ``m_axis_tready`` at 1, a payload row
-leaves on ``m_axis`` at most 16 cycles after the cycle in which the latest
-lane's word of that row is presented on ``line_rx_data_i``. With every lane
+leaves on ``m_axis`` at most 16 cycles after the cycle in which the last bit
+of that row's word on the latest lane is presented on ``line_rx_data_i``. With every lane
 valid in every cycle, every row is received and the P payload beats of every
 frame are delivered.
 
@@ -565,7 +571,8 @@ TX_STATE        [2:0]    TX_MODE       Transmit mode
 TX_STATE        [5:4]    STATE         0 idle, 1 request, 2 countdown
 TX_STATE        [10:8]   REQ_MODE      Mode of the running request
 TX_STATE        [11]     REQ_ID        REQ_ID of the last request
-TX_STATE        [14:12]  CD            CD of the next frame
+TX_STATE        [14:12]  CD            CD of the next frame, 1 until the
+                                       switch frame starts
 TX_STATE        [15]     ANSWERED      The last request was answered
 RX_STATE        [2:0]    RX_MODE       Mode of the last decided frame
 RX_STATE        [3]      MODE_VALID    RX_MODE is known
@@ -611,8 +618,8 @@ check.
 
 The counters are 16 bits wide, saturate at 65,535 and never wrap. They are
 cleared by reset and by CNT_CLEAR, not by the enables. An event is counted
-within a few cycles of the event, and the order between a read and that
-increment is free.
+within 24 cycles of the event, and the order between a read and that
+increment is free. The same margin holds for the STATUS bit of an event.
 
 9.5 Access rules
 ----------------
@@ -657,7 +664,8 @@ RX_EN     Every lane returns to HUNT, and the deskew stores, LANE_STATUS, the
           frame in progress, the receive mode, the answer, the accepted mode
           and the schedule are cleared, with no loss counted. Received words are
           ignored while RX_EN is 0. The output FIFO is emptied, except the
-          beat presented on ``m_axis``, which stays until it is transferred.
+          beat presented on ``m_axis`` in the first cycle with RX_EN at 0,
+          which stays until it is transferred.
 ========  ====================================================================
 
 11.2 Reset
@@ -691,8 +699,8 @@ AXI4-Lite slave  Read and write presented in the  The write is served first
                  same cycle
 Mode table       Write and a comparison of the    Section 8.5
                  same entry
-Switch state     SWITCH write served in the cycle The request starts with the
-                 of a row 0 transfer              next frame
+Switch state     SWITCH write served in the       The request starts with the
+                 cycle of a row 0 transfer        next frame
 Switch state     SWITCH write during a request    Refused
                  or countdown
 STATUS           Event and write of 1 to the      The set wins and the bit
@@ -702,8 +710,8 @@ Counter          CNT_CLEAR and an increment in    The clear wins and the event
                  one cycle                        is not counted
 CTRL             TX_EN cleared in the cycle of a  The beat is accepted and
                  client transfer                  discarded
-CTRL             RX_EN cleared in the cycle of an The beat is transferred
-                 output transfer
+CTRL             RX_EN cleared in the cycle of    The beat is transferred
+                 an output transfer
 ===============  ===============================  ============================
 
 13. Performance targets
