@@ -112,8 +112,8 @@ def unit_split(modules, units_of_block):
         kinds[path or kind] = kind
     for unit in units_of_block:
         count = list(kinds.values()).count(unit)
-        if count != 1:
-            fail(f"{count} modules of unit {unit} in the hierarchical run, expected one")
+        if count < 1:
+            fail(f"no module of unit {unit} in the hierarchical run")
 
     units = {unit: {} for unit in units_of_block}
     for name, module in modules.items():
