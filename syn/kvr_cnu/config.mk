@@ -43,7 +43,7 @@ export PRE_IO_PLACEMENT_TCL = $(KVR_BLOCK)/pins.tcl
 # a shorter buffer distance, a smaller root buffer, macro clustering and
 # -no_insertion_delay each spread the flops over 186 ps or more at WC, against
 # 127 ps with the clock pin moved, and -delay_buffer_derate and
-# -balance_levels do nothing in this OpenROAD.
+# -balance_levels changed nothing in this OpenROAD.
 
 # Mean clock insertion delay of the block's sinks, 463 ps at WC and 280 ps at
 # BC after clock tree synthesis without repair, taken halfway so that inputs
@@ -59,5 +59,11 @@ export KVR_PORT_LATENCY ?= 370
 export PDN_TCL           = $(KVR_SYN)/pdn_block.tcl
 export MIN_ROUTING_LAYER = M2
 export MAX_ROUTING_LAYER = M5
+
+# The macros block M2 to M4 and leave no horizontal track below M6, so the
+# global router kept about 6,000 overflows at the macro rows after 20
+# iterations. The congestion is left to the detailed router.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 10 -congestion_report_iter_step 5 -verbose \
+                           -allow_congestion
 
 include $(KVR_SYN)/flow.mk

@@ -76,7 +76,9 @@ or hang is known. It misses two figures of the specification, which the
 known issues list with their best values. The cells per lane are above the
 target, and `make pnr` has not reached a routed layout at ZMax 32, so the
 layout criteria of a release (every net routed, no router DRC violation and
-no negative slack at either corner) are not met.
+no negative slack at either corner) are not met. The `kvr_cnu` block of the
+hierarchical layout now passes clock tree synthesis and hold repair, and its
+routing had not finished (known issues).
 
 ## Build and test
 
@@ -152,9 +154,9 @@ flow's `BLOCKS` rules, and then `kvr_top` at ZMax 32 with it as a macro, from
 the same SDC. The block's clock pin is placed on its top edge between the
 macro columns (`syn/kvr_cnu/pins.tcl`), and its port delays assume that the
 top's clock arrives with the block's mean insertion delay of 370 ps
-(`KVR_PORT_LATENCY`, known issues). The block's power grid ends on M5 and its signals route on M2
-to M5, so the top's grid and wires pass over it on M6 and above. The whole
-design did not fit the router's memory as one block (known issues), and the
+(`KVR_PORT_LATENCY`, known issues). The block's power grid ends on M5 and
+its signals route on M2 to M5, so the top's grid and wires pass over it on
+M6 and above. The whole design did not fit the router's memory as one block (known issues), and the
 hierarchy keeps every cell and wire of it in the layout. The block uses 50%
 utilization and the top 60%, which counts the block as used area, at an
 aspect ratio of 1 with a 2 um margin. The flat runs used 40%, which gave a
@@ -167,11 +169,11 @@ than taking tie cells. The register-file write masks are tied to 1. Driven
 from the write enable, they took the tie cells on macro pins from 2,235 to 28
 after the floorplan, but they put a net of 130 loads on each write enable
 before placement, which gave -1,173 ps of setup slack in `make bps-synth` and
--24,455 ps in the ZMax 32 synthesis, so that change was not kept. The flow runs on four threads by default
-(`CORES` in `syn/Makefile`), and the layout of the known issues ran on six
-(`make pnr CORES=6`). `make pnr` ends with a report of routed and unrouted nets,
-router DRC violations, worst and total negative setup and hold slack at the
-WC and BC corners, cells, macros and core area, and `make -C syn pnr-drc`
+-24,455 ps in the ZMax 32 synthesis, so that change was not kept. The flow
+runs on four threads by default (`CORES` in `syn/Makefile`), and the layout
+of the known issues ran on six (`make pnr CORES=6`). `make pnr` ends with a
+report of routed and unrouted nets, router DRC violations, worst and total
+negative setup and hold slack at the WC and BC corners, cells, macros and core area, and `make -C syn pnr-drc`
 counts the router's DRC markers by rule, nearest cell type and distance to a
 macro. `make -C syn pnr-clock BUILD=../build/pnr ZMAX=32 CLOCK_BLOCK=kvr_cnu`
 reports the block's clock tree after clock tree synthesis, with the buffer
@@ -182,14 +184,17 @@ clock gate or the ungated tree), and without `CLOCK_BLOCK` that of the top.
 
 The following table lists the targets and the make target that measured each.
 
-| Result                                                     | Target        | Measured                     | Measured by     |
-|------------------------------------------------------------|---------------|------------------------------|-----------------|
-| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations  | at most 1,800 | 1,510                        | `make perf`     |
-| Frame errors where floating point fails 5% of 4,000 frames | at most 7.5%  | 5.90%                        | `make accuracy` |
-| Standard cells per lane at ZMax 128, macros apart          | at most 700   | 1,096 (missed)               | `make synth`    |
-| Worst setup slack at 320 MHz, ZMax 128, before placement   | at least 0    | +118 ps                      | `make synth`    |
-| Router DRC violations at ZMax 32, every net routed         | 0             | 10,006, run stopped (missed) | `make pnr`      |
-| Setup and hold slack after routing, WC and BC corners      | at least 0    | not reached (missed)         | `make pnr`      |
+| Result                                                               | Target           | Measured                      | Measured by                           |
+|----------------------------------------------------------------------|------------------|-------------------------------|---------------------------------------|
+| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations            | at most 1,800    | 1,510                         | `make perf`                           |
+| Frame errors where floating point fails 5% of 4,000 frames           | at most 7.5%     | 5.90%                         | `make accuracy`                       |
+| Standard cells per lane at ZMax 128, macros apart                    | at most 700      | 1,096 (missed)                | `make synth`                          |
+| Worst setup slack at 320 MHz, ZMax 128, before placement             | at least 0       | +118 ps                       | `make synth`                          |
+| Flat layout at ZMax 32: router DRC violations, every net routed      | 0                | 10,006, run stopped (missed)  | `make pnr`                            |
+| Flat layout at ZMax 32: setup and hold slack, WC and BC              | at least 0       | not reached (missed)          | `make pnr`                            |
+| Layout of `kvr_cnu` at ZMax 32: unrouted nets, DRC violations, slack | 0, 0, at least 0 | routing not finished (missed) | `make pnr`                            |
+| Layout of `kvr_top` with `kvr_cnu`: the same figures                 | 0, 0, at least 0 | not run (missed)              | `make pnr`                            |
+| Gate-level checks on the routed netlist of the top                   | pass             | not run (missed)              | `make gate-smoke`, `make gate-xcheck` |
 
 The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
 and the RTL fails 5.90% of them, counted from its output beats. The
@@ -270,29 +275,78 @@ hang.
   a grid mismatch. The 2 um macro halo, the 0.60 density and the
   `ICGx1` clock-gate cell, which the platform lists as dont-use, are not
   ruled on by a DRC count.
-- The hierarchical layout of `make pnr`, with `kvr_cnu` (the lanes and the
-  record memories) laid out first as a hard block, did not get past clock
-  tree synthesis of the block in two runs, so the layout criteria of a
-  release are still not met, and the top and the gate-level checks of its
-  routed netlist were not run. The block synthesizes at ZMax 32 to 32,780
-  cells and 22 macros (8 `fakeregfile_128x64`, 14 `fakeregfile_32x46`) with
-  +1,420.7 ps of setup slack before placement, and its floorplan gives a core
-  of 16,824 square micrometres at 50.4% utilization with every macro placed
-  and its grid ending on M5. In the first run 1,812 endpoints failed hold
-  after clock tree synthesis by up to 427 ps, most of them on paths from the
-  block's ports, which were timed like ports of the chip. The block's port
-  delays now assume that the top's clock arrives 450 ps late
-  (`KVR_PORT_LATENCY` in `syn/kvr_cnu/config.mk`). In the second run 1,443
-  endpoints failed by up to 175 ps, and the hold repair stopped at its limit
-  of 20% of the cells (7,291 buffers) with -24.4 ps left. The cause is the
-  block's clock tree, whose insertion delay runs from 276 ps at the
-  clock-gated flops of the lanes to 718 ps at ungated flops (441 ps of skew,
-  measured after clock tree synthesis without repair), so port and reset
-  paths into the late flops fail hold. The `-balance_levels` option of the
-  clock tree synthesis is obsolete in this OpenROAD and changed nothing.
-  Balancing the gated and ungated branches of the tree is the next step.
+- The hierarchical layout of `make pnr` lays out `kvr_cnu` (the lanes and
+  the record memories) first as a hard block. The block synthesizes at ZMax
+  32 to 32,780 cells and 22 macros (8 `fakeregfile_128x64`, 14
+  `fakeregfile_32x46`), and its floorplan gives a core of 16,824 square
+  micrometres at 50.4% utilization. Two earlier runs stopped at its clock
+  tree synthesis, the second with 1,443 endpoints failing hold by up to
+  175 ps and the hold repair at its limit of 20% of the cells (7,291
+  buffers) with -24.4 ps left. The clock tree figures below are those of
+  `make -C syn pnr-clock`, for the earlier configuration after clock tree
+  synthesis without repair (the flow's `cts` step with
+  `SKIP_CTS_REPAIR_TIMING=1`), and for the present one after the `cts` step
+  of `make pnr`.
+
+  The clock tree synthesis builds one tree for the macros and the four clock
+  gates, one below each gate and one for the 1,804 ungated flops. It then
+  balances them with a chain of delay buffers in front of the ungated tree
+  and of some macros (36 buffers in all), laid on the straight line from the
+  clock pin. The clock pin sat in the top left corner, so that line crossed
+  two rows of macros, and the detailed placement after clock tree synthesis
+  moved the chain's buffers by up to 42.5 um, which took the wire of the
+  six-buffer chain of the ungated tree from about 100 to 240 um
+  (half-perimeter). The ungated flops then sat 12 buffers deep at 624 to
+  718 ps (WC), against 6 or 7 buffers and 450 to 572 ps at the gated flops. The 441 ps of skew reported before ran
+  from the earliest sink at BC (276 ps) to the latest at WC. The options of
+  the clock tree synthesis left the flops spread over 186 ps or more at WC,
+  as the following table shows (WC insertion delay of the flops, each run of
+  the clock tree synthesis on the placement of the earlier configuration and
+  followed by the flow's detailed placement).
+
+  | Options, besides the flow's defaults                           | Gated flops (ps) | Ungated flops (ps) |
+  |----------------------------------------------------------------|------------------|--------------------|
+  | none                                                           | 450 to 572       | 624 to 718         |
+  | `-sink_clustering_size 10 -sink_clustering_max_diameter 30`    | 471 to 553       | 636 to 698         |
+  | `-distance_between_buffers 30`                                 | 481 to 572       | 628 to 724         |
+  | `-root_buf BUFx4_ASAP7_75t_R`                                  | 493 to 641       | 636 to 709         |
+  | `-macro_clustering_size 48 -macro_clustering_max_diameter 200` | 839 to 934       | 930 to 1,025       |
+  | `-no_insertion_delay`, which drops the delay buffers           | 551 to 645       | 307 to 485         |
+
+  `-delay_buffer_derate 0` left the same 36 delay buffers in the tree, and
+  `-balance_levels` is obsolete in this OpenROAD (warning CTS-0132).
+
+  The block's clock pin is now placed on its top edge between the macro
+  columns (`syn/kvr_cnu/pins.tcl`), where the chain keeps its place. The
+  ungated flops stay 12 buffers deep and the gated ones 6, and the flops sit
+  at 382 to 548 ps at WC (ungated 460 to 500 ps) and 227 to 355 ps at BC. The
+  macros sit at 412 to 621 ps at WC and 246 to 427 ps at BC, because four
+  of them get longer delay chains, so the sinks span 239 ps at WC and 199 ps
+  at BC. The mean insertion delay of the sinks is 465 ps at WC and 282 ps at
+  BC, and `KVR_PORT_LATENCY` is 370 ps, about halfway, so that the block's
+  inputs keep their hold margin at WC and its outputs at BC. After clock tree
+  synthesis 1,200 endpoints failed hold by up to 115 ps, the worst of them on
+  macro write pins, and the hold repair fixed every one with 4,345 buffers
+  (+20.0 ps of hold and +1,030.6 ps of setup slack after repair, flow
+  metrics of `make pnr`). The architecture was not changed, and every flop of
+  the block keeps its gating.
+
+  The first routing attempt of the block was stopped in global routing.
+  After 20 of its 30 congestion iterations 3,072 gcells still overflowed
+  (6,112 in all), 2,403 of them gcells without capacity over the macros,
+  where the macros block M2 to M4 and the block has no layer above M5. The
+  second attempt leaves the congestion to the detailed router
+  (`-allow_congestion` in `GLOBAL_ROUTE_ARGS` of `syn/kvr_cnu/config.mk`,
+  with 10 iterations). Its global routing routed 40,206 nets with 6,480
+  overflows (2,798 on M2, 1,135 on M3, 2,305 on M4 and 242 on M5) at 37% of
+  the routing resources. The incremental global routing after the repair of
+  the design and the detailed routing had not finished when these figures
+  were taken, so the routed figures of the block, the layout of the top with
+  the block and the gate-level checks of its routed netlist
+  (`make gate-smoke` and `make gate-xcheck` with `NETLIST=routed`) were not
+  measured, and the taking of the layout unit by unit was not started.
   Scaled from the Kinvara-BPS layout, the block should need 12 to 14 GB in
-  the router, so it is not split into two half-lane blocks.
+  the router.
 - Technology mapping runs without a delay target for both blocks, because the
   flow looks for the clock period in the SDC with a pattern that does not match
   its `create_clock` line, which takes the period from a variable. Both
