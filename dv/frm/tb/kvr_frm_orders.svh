@@ -447,8 +447,16 @@
     expect_reg(0, RegFailSwitch, '1, 1, "FAILED_SWITCH");
     expect_reg(1, RegRxState, 32'h8000, 0, "RX_STATE accepted mode released");
     order_expect_table(1, 2, modes[2], RespOkay, "released entry");
+
+    // A never read the answer, so its next request waits until TX_EN is set
+    // again (Interface Specification, section 8.1)
     reg_write(0, RegCtrl, 32'h3);
+    order_expect_write(0, RegSwitch, 2, RespSlverr, "switch before an answer", access);
+    reg_write(0, RegCtrl, 32'h2);
+    reg_write(0, RegCtrl, 32'h3);
+    wait_frames(8);
     order_wait_aligned(0, 12);
+    order_wait_aligned(1, 24);
 
     // Requested and scheduled modes, then the new transmit and receive modes
     set_switch_cfg(0, 7, 16);
