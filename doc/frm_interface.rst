@@ -257,10 +257,10 @@ The receiver aligns the lanes when every lane is locked and the lane numbers
 are distinct and below L. From that cycle, each lane writes its words into its
 own store of ``DeskewDepth`` words, starting with its next row 0. The skew of
 a lane is the number of words it has written before the last lane writes its
-row 0. As soon as a lane has written more than ``DeskewDepth``/2 words while
-another lane has not written its row 0, the stores are emptied, SKEW_ERRORS
-increments and the receiver tries again from the next row 0 of every lane
-after that cycle. LANE_STATUS.SKEW then shows ``DeskewDepth``/2 + 1 for the
+row 0. In the cycle after a lane has written more than ``DeskewDepth``/2
+words while another lane has not written its row 0, the stores are emptied
+with any word of that cycle, SKEW_ERRORS increments and the receiver tries
+again from the next row 0 of every lane after that cycle. LANE_STATUS.SKEW then shows ``DeskewDepth``/2 + 1 for the
 lane that went over.
 Otherwise the lanes are aligned (RX_STATE.ALIGNED). From then on, whenever
 every store holds a word, one word leaves each store in the same cycle and the

@@ -115,6 +115,14 @@ class DeliveryMatch:
                 if index >= delivery.required:
                     break
                 self._missing(delivery, index, pointer)
+
+            # Rows dropped at a full FIFO just before a loss of alignment or a
+            # disable leave no loss mark behind them, so the unseen tail may
+            # have been counted in DROPPED_ROWS.
+            if index < count:
+                self.drops.append(Event(int(delivery.shown[index]),
+                                        int(delivery.shown[-1]) + EVENT_MARGIN,
+                                        count - index, optional=True))
         if pointer < total:
             raise Mismatch(f'{self.where(pointer)}: beat not expected, got '
                            f'{self.observed(pointer)}')
@@ -249,23 +257,22 @@ def check_irq(host, check, irq, end_cycle, name):
     samples = set(int(cycle) for cycle in cycles)
     for events in [check.status_events(bit) for bit in range(km.STATUS_BITS)]:
         samples.update(event.late + 2 for event in events)
-    samples.update(write + 3 for write, _ in host.status_clears)
-    samples.update(cycle + 2 for cycle in host.irq_enable.cycles if cycle >= 0)
-    for cycle in sorted(sample for sample in samples if 0 <= sample <= end_cycle):
+    for write, _ in host.status_clears:
+        samples.update((write + 1, write + 2, write + 3))
+    for cycle in host.irq_enable.cycles:
+        samples.update((cycle, cycle + 1, cycle + 2))
+    for cycle in sorted(sample for sample in samples if 1 <= sample <= end_cycle):
         slot = int(np.searchsorted(cycles, cycle, 'right')) - 1
         level = int(levels[slot]) if slot >= 0 else 0
+
+        # irq_o follows STATUS and IRQ_ENABLE of the cycle before
         sure, possible = check.status(cycle - 1)
-        _, possible_later = check.status(cycle)
-        enables = host.irq_enable.during(cycle - 2, cycle)
-        enable_sure = enable_possible = enables[0]
-        for value in enables:
-            enable_sure &= value
-            enable_possible |= value
-        if level and not (possible | possible_later) & enable_possible:
+        enable = 0 if cycle in host.resets else host.irq_enable.at(cycle - 1)
+        if level and not possible & enable:
             raise Mismatch(f'irq_{name} cycle {cycle}: expected 0 (no enabled STATUS bit), got 1')
-        if not level and sure & enable_sure:
+        if not level and sure & enable:
             raise Mismatch(f'irq_{name} cycle {cycle}: expected 1 (STATUS {sure:03x}, IRQ_ENABLE '
-                           f'{enable_sure:03x}), got 0')
+                           f'{enable:03x}), got 0')
 
 
 # =============================================================================

@@ -768,6 +768,7 @@ class Receiver:
         self.lanes = [[] for _ in range(cfg.lanes)]
         self.aligned = Timeline(False)
         self.mode = Timeline(None)
+        self.mode_unknown = Timeline(False)
         self.schedule = Timeline(None)
         self.accept = Timeline(None)
         self.answer = Timeline((ACK_NONE, 0, 0))
@@ -809,12 +810,14 @@ class Receiver:
         self.accept.set(first, None)
         self.schedule.set(first, None)
         self.mode.set(first, None)
+        self.mode_unknown.set(first, False)
         self.pending_loss = False
         for interval in self._intervals(runs, first, last):
             self._align(runs, *interval, last)
         if last is not None:
             self.aligned.set(last + 1, False)
             self.mode.set(last + 1, None)
+            self.mode_unknown.set(last + 1, False)
             self.schedule.set(last + 1, None)
             self.accept.set(last + 1, None)
             self.answer.set(last + 1, (ACK_NONE,) + self.answer.values[-1][1:])
@@ -870,22 +873,18 @@ class Receiver:
                 return
 
             # A lane that has written more than half a store before the last
-            # lane's row 0 ends the attempt at once, and the retry starts from
-            # that cycle, so lanes split across two frames pair up next time.
+            # lane's row 0 ends the attempt in the next cycle, which empties
+            # the stores with any row 0 of that cycle, and the retry starts
+            # after it, so lanes split across two frames pair up next time.
             limit = cfg.deskew_depth // 2
             overrun = min((int(run.cycles[head + limit]) for run, head in zip(runs, heads)
                            if head + limit < len(run.cycles)), default=never)
             if overrun < last_head:
-                # Lanes split across two frames count a skew error only in a
-                # design that pairs row 0 words the same way, so it is optional.
-                first_head = min(int(run.cycles[head]) for run, head in zip(runs, heads))
-                split = last_head - first_head > frame_words // 2
-                self.events['skew'].append(Event(overrun, overrun + EVENT_MARGIN,
-                                                 optional=split))
+                self.events['skew'].append(Event(overrun, overrun + EVENT_MARGIN))
                 for lane, (run, head) in enumerate(zip(runs, heads)):
                     written = int(np.searchsorted(run.cycles, overrun, 'right')) - head
                     self.skews[lane].set(overrun, max(written, 0))
-                start = overrun + 1
+                start = overrun + 2
                 continue
             # A row 0 just ahead of the start could have been taken as well,
             # which splits the lanes and costs one skew error.
@@ -942,6 +941,7 @@ class Receiver:
             if reason == 'loss':
                 self.events['align_loss'].append(Event(cut, cut + EVENT_MARGIN))
                 self.aligned.set(cut, False)
+                self.mode_unknown.set(cut, True)
                 self.pending_loss = True
 
                 # The row 0 that ends a lock may still reach the frame check
@@ -993,9 +993,18 @@ class Receiver:
                 break
             early = int(shown[base + 3])
             late = int(read[base + 3]) + EVENT_MARGIN
-            table = self.host.table_at(early)
             values = [int(value) for value in overheads[frame]]
             lane_overheads = [Overhead.unpack(value) for value in values]
+            named = {item.mode for item in lane_overheads} | {item.req_mode
+                                                               for item in lane_overheads}
+
+            # Take a write that lands while the overhead is evaluated as served
+            # before the comparison, which then read the new value. The cycle of
+            # the comparison is not known, and one served in it is refused.
+            table = self.host.table_at(early)
+            for entry in named:
+                landed = self.host.table[entry].during(early - 1, min(late + 1, cut - 1))
+                table[entry] = landed[-1]
             good = [bool(flag) for flag in crc_good[frame]]
             align_present = bool(np.all(align_errors[frame] <= ALIGN_TOLERANCE))
 
@@ -1026,12 +1035,11 @@ class Receiver:
                     if good[first] and good[second] and values[first] == values[second]:
                         chosen = lane_overheads[first]
                         break
-            named = {item.mode for item in lane_overheads} | {item.req_mode
-                                                               for item in lane_overheads}
             self.evaluations.append((early, late, named))
 
             # Expected mode
             expected = state['expected']
+            unscheduled = state['accept'] is not None and state['schedule'] is None
             scheduled = False
             if state['schedule'] is not None and state['schedule'][1] == frame:
                 expected = state['schedule'][0]
@@ -1050,7 +1058,7 @@ class Receiver:
                 rule, mode = 1, expected
             elif chosen is not None and confirms(chosen, chosen.mode):
                 rule, mode = 2, chosen.mode
-            elif expected is not None and not any(good):
+            elif expected is not None and not any(good) and not unscheduled:
                 rule, mode = 3, expected
             elif expected is not None:
                 rule = 4
@@ -1070,6 +1078,7 @@ class Receiver:
                 self.pending_loss = True
             state['expected'] = mode
             self.mode.set(early, mode)
+            self.mode_unknown.set(early, False)
             if mode is not None and state['accept'] == mode:
                 state['accept'] = None
                 self.accept.set(early, None)
@@ -1125,9 +1134,8 @@ class Receiver:
             state['zeros'] = 0
             state['answer'] = (ACK_ACCEPT if loaded else ACK_REFUSE, overhead.req_id,
                                overhead.req_mode)
-            if loaded:
-                state['accept'] = overhead.req_mode
-                self.accept.set(early, overhead.req_mode)
+            state['accept'] = overhead.req_mode if loaded else None
+            self.accept.set(early, state['accept'])
         else:
             state['zeros'] += 1
             if state['zeros'] >= 2 and state['answer'][0] != ACK_NONE:
@@ -1439,8 +1447,8 @@ class TransmitCheck:
                 refuse_possible, refuse_sure = answers(ACK_REFUSE, req_start, cycle)
                 limits = [value >> 8 & 0xFF for value in
                           host.switch_cfg.during(previous - EVENT_MARGIN, cycle)]
-                timeout_possible = sent >= min(limits)
-                timeout_sure = sent >= max(limits)
+                timeout_possible = sent >= min(limits) and not accept_sure
+                timeout_sure = sent >= max(limits) and not accept_possible
                 if item.req and item.cd:
                     if not accept_possible:
                         raise Mismatch(f'{where}: countdown CD={item.cd} started with no accept '
@@ -1462,8 +1470,9 @@ class TransmitCheck:
                     sent += 1
                 else:
                     if not (refuse_possible or timeout_possible):
-                        raise Mismatch(f'{where}: request ended with no refuse and {sent} of T '
-                                       f'{limits} frames')
+                        reason = ('an accept taken' if accept_sure
+                                  else f'{sent} of T {limits} frames')
+                        raise Mismatch(f'{where}: request ended with no refuse and {reason}')
                     self.events['fail_switch'].append(Event(previous, cycle + EVENT_MARGIN))
                     state = TX_IDLE
                     if item.req:
@@ -1586,6 +1595,31 @@ class HostCheck:
     def tx_enabled(self, cycle):
         return bool(self.host.ctrl.at(cycle) & 1)
 
+    def answered(self, cycle):
+        """(possible, sure) that the last request was answered by a cycle."""
+        host = self.host
+        begin = max([reset for reset in host.resets if reset <= cycle], default=-1)
+        requests = [write for write, _ in host.switches if begin <= write < cycle]
+        if not requests:
+            return True, True
+        start = requests[-1]
+        enables = [first - 1 for first, _ in host.tx_periods() if start < first - 1 < cycle]
+        if enables:
+            return True, True
+
+        # REQ_ID of the request, counted from the last reset
+        req_id = len(requests) & 1
+        possible = sure = False
+        for read in self.receiver.reads:
+            item = read.overhead
+            if item.ack == ACK_NONE or item.ack_id != req_id or read.late <= start:
+                continue
+            if read.early <= cycle:
+                possible = True
+            if read.early > start and read.late < cycle:
+                sure = True
+        return possible, sure
+
     def running(self, cycle):
         """(possible, sure) that a request or countdown runs in a cycle."""
         choices = self.tx_choices(cycle)
@@ -1624,7 +1658,7 @@ class HostCheck:
                     possible |= 1 << choice[2]
             requests = {choice[2] if choice[1] != TX_IDLE else None for choice in choices}
             add(list(requests), stable)
-        add(receiver.mode.during(first, last), True)
+        add(receiver.mode.during(first, last), not any(receiver.mode_unknown.during(first, last)))
         add(receiver.schedule.during(first, last), True)
         add(receiver.accept.during(first, last), True)
         for early, late, named in receiver.evaluations:
@@ -1678,8 +1712,9 @@ class HostCheck:
             possible, sure = self.running(cycle)
             modes = {choice[0] for choice in self.tx_choices(cycle)}
             fixed = (not self.tx_enabled(cycle) or self.host.table[mode].at(cycle) == 0)
-            refused = fixed or sure or modes == {mode}
-            either = not refused and (possible or mode in modes)
+            answered_possible, answered_sure = self.answered(cycle)
+            refused = fixed or sure or modes == {mode} or not answered_possible
+            either = not refused and (possible or mode in modes or not answered_sure)
         elif REG_MODE_TABLE <= addr < REG_LANE_STATUS:
             entry = (addr - REG_MODE_TABLE) // 4
             sure, possible = self.protection(cycle)
@@ -1801,6 +1836,9 @@ class HostCheck:
         data = access.data
         shown = (data & 7, data >> 4 & 3, data >> 8 & 7, data >> 11 & 1, data >> 12 & 7)
         cycle = access.cycle
+        possible, sure = self.answered(cycle)
+        if data >> 15 & 1 and not possible or not data >> 15 & 1 and sure:
+            self._fail(access, f'TX_STATE ANSWERED expected {int(sure)}')
         if not self.tx_enabled(cycle - EVENT_MARGIN) and not self.tx_enabled(cycle):
             if shown[1] != TX_IDLE or shown[4] != 0:
                 self._fail(access, 'TX_STATE expected idle with TX_EN at 0')
@@ -1821,6 +1859,8 @@ class HostCheck:
         data = access.data
         first, last = access.cycle - EVENT_MARGIN, access.cycle
         mode = receiver.mode.during(first, last)
+        if any(receiver.mode_unknown.during(first, last)):
+            mode = mode + [None]
         shown_mode = (data & 7) if data >> 3 & 1 else None
         if shown_mode not in mode:
             self._fail(access, f'RX_STATE mode expected one of {mode} got {shown_mode}')
@@ -1883,12 +1923,14 @@ class SwitchProtocol:
         self.sent = 0
         self.mode = 0
         self.switch_next = False
+        self.answered = True
         self.tx_switches = 0
         self.failed = 0
 
     def start(self, mode):
         self.state = TX_IDLE
         self.mode = mode
+        self.answered = True
         self.countdown = self.sent = 0
         self.switch_next = False
 
@@ -1901,8 +1943,10 @@ class SwitchProtocol:
 
     def request(self, mode, table, enabled):
         """A SWITCH write, True when accepted."""
-        if not enabled or self.running() or table[mode] == 0 or mode == self.mode:
+        if (not enabled or self.running() or table[mode] == 0 or mode == self.mode
+                or not self.answered):
             return False
+        self.answered = False
         self.req_id ^= 1
         self.req_mode = mode
         self.req_rows = table[mode]
@@ -1912,6 +1956,8 @@ class SwitchProtocol:
 
     def answer(self, ack, ack_id, ack_mode, countdown):
         """An answer from a read overhead of the local receiver."""
+        if ack != ACK_NONE and ack_id == self.req_id:
+            self.answered = True
         if self.state != TX_REQUEST or ack_id != self.req_id or ack_mode != self.req_mode:
             return
         if ack == ACK_ACCEPT:

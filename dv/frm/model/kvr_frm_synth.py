@@ -126,7 +126,7 @@ class SynthInstance:
             mode = data & 7
             protocol = self.tx.protocol
             if (not self.tx.enabled or protocol.running() or self.table[mode] == 0
-                    or mode == protocol.mode):
+                    or mode == protocol.mode or not protocol.answered):
                 resp = 2
             else:
                 effect = ('switch', mode)
@@ -168,7 +168,7 @@ class SynthInstance:
         state = protocol.state if self.tx.enabled else km.TX_IDLE
         countdown = protocol.countdown if state == km.TX_COUNTDOWN else 0
         return (protocol.mode | state << 4 | protocol.req_mode << 8 | protocol.req_id << 11
-                | countdown << 12)
+                | countdown << 12 | protocol.answered << 15)
 
     def read_overhead(self, overhead):
         """The local receiver reads a far overhead: answer and countdown."""

@@ -227,9 +227,30 @@ def protocol_refuse_timeout_and_stale_accept():
     protocol.answer(km.ACK_ACCEPT, 0, 4, 4)
     assert protocol.frame(3) == (1, 0, 0, 0, 0, 0)
 
+    protocol.answer(km.ACK_REFUSE, 0, 4, 4)
     assert protocol.request(4, table, True)
     protocol.answer(km.ACK_ACCEPT, 0, 4, 4)
     assert protocol.frame(3)[1:3] == (1, 1) and protocol.state == km.TX_REQUEST
+
+
+@test
+def protocol_waits_for_the_answer():
+    table = table_with(m1=100, m2=50, m4=20)
+    protocol = km.SwitchProtocol()
+    protocol.start(1)
+    assert protocol.answered and protocol.request(2, table, True) and not protocol.answered
+    for _ in range(5):
+        protocol.frame(3)
+    assert protocol.state == km.TX_IDLE and not protocol.request(4, table, True)
+    protocol.answer(km.ACK_NONE, 1, 2, 4)
+    protocol.answer(km.ACK_REFUSE, 0, 2, 4)
+    assert not protocol.request(4, table, True)
+    protocol.answer(km.ACK_ACCEPT, 1, 2, 4)
+    assert protocol.state == km.TX_IDLE and protocol.request(4, table, True)
+    for _ in range(5):
+        protocol.frame(3)
+    protocol.start(1)
+    assert protocol.request(2, table, True)
 
 
 def run_protocol_check(overheads, reads, switches, start_mode=1, table=None, switch_cfg=0x0302):
@@ -289,10 +310,16 @@ def protocol_rules_of_the_checker():
     early = timeout[:3] + [oh(3, req_id=1)]
     expect_mismatch(lambda: run_protocol_check(early, [], [(150, 2)]), 'no refuse')
 
-    # Refuse ends the request
+    # No timeout once an accept was taken before the row 0
+    expect_mismatch(lambda: run_protocol_check(timeout, [(440, accept)], [(150, 2)]),
+                    'an accept taken')
+
+    # Refuse ends the request, but only with its ACK_ID and ACK_MODE
     refuse = oh(0, ack=km.ACK_REFUSE, ack_id=1, ack_mode=2)
     ended = timeout[:2] + [oh(2, req_id=1)]
     assert run_protocol_check(ended, [(240, refuse)], [(150, 2)]).events['fail_switch']
+    other = oh(0, ack=km.ACK_REFUSE, ack_id=1, ack_mode=3)
+    expect_mismatch(lambda: run_protocol_check(ended, [(240, other)], [(150, 2)]), 'no refuse')
 
     # REQ_ID must toggle and REQ_ROWS follow the table
     expect_mismatch(lambda: run_protocol_check([oh(0), oh(1, req=1, req_id=0, req_mode=2,
@@ -333,10 +360,12 @@ def transmit(cfg, cycles, rows_by_mode, mode, rng, client_rate=1.0, all_rows=Fal
             np.array(line_rows, np.uint32), np.array(kinds))
 
 
-def receive(cfg, table, records, ctrl=2):
+def receive(cfg, table, records, ctrl=2, writes=()):
     host = km.HostState(cfg)
     for entry, value in enumerate(table):
         host.table[entry].set(0, value)
+    for cycle, entry, value in writes:
+        host.table[entry].set(cycle, value)
     host.ctrl.set(0, ctrl)
     cycles = np.array([record[0] for record in records], np.int64)
     masks = np.array([record[1] for record in records], np.int64)
@@ -406,6 +435,8 @@ def skew_above_limit_is_counted():
     setup = ks.LineSetup(offsets=[3, 3], skews=[0, 5], permutation=[0, 1])
     receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng))
     assert len(sure(receiver.events['skew'])) > 2 and not receiver.deliveries
+    skews = receiver.skews[0].values + receiver.skews[1].values
+    assert max(skews) == cfg.deskew_depth // 2 + 1, skews
     setup = ks.LineSetup(offsets=[3, 3], skews=[0, 4], permutation=[0, 1])
     receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng))
     assert not sure(receiver.events['skew']) and len(receiver.deliveries[0].data)
@@ -502,13 +533,13 @@ def frame_stream(cfg, table, plan, rng):
     return np.arange(1, len(rows) + 1, dtype=np.int64), rows
 
 
-def decide(plan, table=None, lanes=4):
+def decide(plan, table=None, lanes=4, writes=()):
     cfg = km.FrmConfig(lanes, 64, 8, 8, 8)
     table = table or [0, 60, 30, 15, 0, 0, 0, 0]
     rng = np.random.default_rng(1)
     cycles, rows = frame_stream(cfg, table, plan, rng)
     setup = ks.LineSetup(offsets=[0] * lanes, skews=[0] * lanes)
-    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng))
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, rows, rng), writes=writes)
     return receiver, [(frame['rule'], frame['mode']) for frame in receiver.frames]
 
 
@@ -575,6 +606,73 @@ def answer_and_accepted_mode():
     assert 2 not in receiver.accept.values
 
 
+@test
+def accepted_mode_follows_the_answer():
+    table = [0, 60, 30, 15, 0, 0, 0, 0]
+    request = dict(req=1, req_id=1, req_mode=2, req_rows=30)
+    steady = [(1, {}, None)] * 4
+
+    # A refuse of the same request releases the accepted mode
+    plan = steady + [(1, request, None), (1, dict(request, req_rows=29), None)] + steady
+    receiver, _ = decide(plan, table)
+    assert receiver.accept.values[-2:] == [2, None], receiver.accept.values
+
+    # A new accept replaces it
+    other = dict(req=1, req_id=0, req_mode=3, req_rows=15)
+    plan = steady + [(1, request, None), (1, other, None)] + steady
+    receiver, _ = decide(plan, table)
+    assert receiver.accept.values[-3:] == [2, 3, None], receiver.accept.values
+
+    # A frame decided in the accepted mode releases it at once
+    plan = steady + [(1, request, None), (2, {}, None)] + steady[:1]
+    receiver, rules = decide(plan, table)
+    assert receiver.accept.values[-2:] == [2, None] and (2, 2) in rules, receiver.accept.values
+
+
+@test
+def no_good_overhead_after_an_accept_is_dropped():
+    table = [0, 60, 30, 15, 0, 0, 0, 0]
+    request = dict(req=1, req_id=1, req_mode=2, req_rows=30)
+    bad = {lane: 1 for lane in range(4)}
+    steady = [(1, {}, None)] * 4
+
+    # Accepted mode held without a schedule: rule 4
+    plan = steady + [(1, request, None), (1, {}, bad)] + steady
+    receiver, rules = decide(plan, table)
+    dropped = rules.index((4, None))
+    assert rules[dropped - 1] == (1, 1) and rules[dropped + 1] == (2, 1), rules
+    assert len(receiver.events['drop_frame']) == 1
+    users = np.concatenate([delivery.user for delivery in receiver.deliveries])
+    frames = np.concatenate([delivery.frame for delivery in receiver.deliveries])
+    assert users[np.flatnonzero(frames == dropped + 1)[0]] & km.USER_LOSS
+
+    # With the schedule made, or with no accept, rule 3 keeps E
+    plan = steady + [(1, dict(request, cd=2), None), (1, {}, bad)]
+    receiver, rules = decide(plan + [(2, {}, None)] * 2, table)
+    assert rules[-3:] == [(3, 1), (1, 2), (1, 2)] and not receiver.events['drop_frame'], rules
+    plan = steady + [(1, dict(request, req_rows=29), None), (1, {}, bad)] + steady
+    receiver, rules = decide(plan, table)
+    assert (3, 1) in rules and not receiver.events['drop_frame'], rules
+
+
+@test
+def table_write_around_the_comparison():
+    table = [0, 60, 30, 15, 0, 0, 0, 0]
+    request = dict(req=1, req_id=1, req_mode=2, req_rows=30)
+    plan = [(1, {}, None)] * 4 + [(1, request, None)] + [(1, {}, None)] * 3
+
+    # A write that lands at the overhead rows was read by the comparison
+    early = 4 * 64 + 4
+    for landed in (early - 1, early + 2, early + 12):
+        receiver, _ = decide(plan, table, writes=[(landed, 2, 29)])
+        assert (km.ACK_REFUSE, 1, 2) in receiver.answer.values, landed
+        assert (km.ACK_ACCEPT, 1, 2) not in receiver.answer.values, landed
+
+    # One that lands after the frame was not
+    receiver, _ = decide(plan, table, writes=[(early + 64, 2, 29)])
+    assert (km.ACK_ACCEPT, 1, 2) in receiver.answer.values
+
+
 # =============================================================================
 # Registers and interrupt
 # =============================================================================
@@ -627,15 +725,52 @@ def register_rules():
 
 
 @test
+def switch_refused_until_answered():
+    cfg = km.FrmConfig(4, 256, 64, 8, 8)
+    setup = [access(2, True, km.REG_MODE_TABLE + 4, 60), access(4, True, km.REG_MODE_TABLE + 8, 30),
+             access(6, True, km.REG_START_MODE, 1), access(8, True, km.REG_CTRL, 1),
+             access(100, True, km.REG_SWITCH, 2)]
+
+    def run(accesses, reads=()):
+        host = km.apply_host(cfg, setup + accesses)
+        receiver = km.Receiver(cfg, host)
+        receiver.reads = [km.ReadOverhead(cycle, cycle + 10, item) for cycle, item in reads]
+        check = km.HostCheck(cfg, host, receiver, km.TransmitCheck(cfg, host, receiver))
+        check.writes(setup + accesses)
+        check.reads([item for item in accesses if not item.write])
+
+    run([access(200, True, km.REG_SWITCH, 2, 2), access(210, False, km.REG_TX_STATE, 0)])
+    expect_mismatch(lambda: run([access(200, True, km.REG_SWITCH, 2)]), 'resp expected 2')
+    expect_mismatch(lambda: run([access(210, False, km.REG_TX_STATE, 0x8000)]), 'ANSWERED')
+
+    # An answer with the request's ACK_ID, or setting TX_EN, answers it
+    refuse = oh(0, ack=km.ACK_REFUSE, ack_id=1, ack_mode=2)
+    run([access(300, True, km.REG_SWITCH, 2), access(290, False, km.REG_TX_STATE, 0x8000)],
+        [(250, refuse)])
+    stale = oh(0, ack=km.ACK_ACCEPT, ack_id=0, ack_mode=2)
+    expect_mismatch(lambda: run([access(300, True, km.REG_SWITCH, 2)], [(250, stale)]),
+                    'resp expected 2')
+    run([access(200, True, km.REG_CTRL, 0), access(210, True, km.REG_CTRL, 1),
+         access(300, True, km.REG_SWITCH, 2)])
+
+
+@test
 def interrupt_follows_status():
     writes = [access(10, True, km.REG_IRQ_ENABLE, 1 << km.ST_REFUSED),
               access(100, True, km.REG_SWITCH, 2, 2), access(300, True, km.REG_STATUS, 0x100)]
     host, check = host_check(writes)
     good = (np.array([103, 302]), np.array([1, 0]))
     kc.check_irq(host, check, good, 400, 'A')
-    for cycles, levels in (([], []), ([90, 302], [1, 0]), ([103], [1])):
+    for cycles, levels in (([], []), ([90, 302], [1, 0]), ([103], [1]), ([103, 301], [1, 0])):
         trace = (np.array(cycles, dtype=np.int64), np.array(levels, dtype=np.int64))
         expect_mismatch(lambda: kc.check_irq(host, check, trace, 400, 'A'), 'irq_A')
+
+    # IRQ_ENABLE written in cycle 350 lowers irq_o in cycle 352
+    writes[2:] = [access(350, True, km.REG_IRQ_ENABLE, 0)]
+    host, check = host_check(writes)
+    kc.check_irq(host, check, (np.array([103, 352]), np.array([1, 0])), 400, 'A')
+    trace = (np.array([103, 351]), np.array([1, 0]))
+    expect_mismatch(lambda: kc.check_irq(host, check, trace, 400, 'A'), 'irq_A cycle 351')
 
 
 # =============================================================================
