@@ -184,17 +184,17 @@ clock gate or the ungated tree), and without `CLOCK_BLOCK` that of the top.
 
 The following table lists the targets and the make target that measured each.
 
-| Result                                                               | Target           | Measured                      | Measured by                           |
-|----------------------------------------------------------------------|------------------|-------------------------------|---------------------------------------|
-| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations            | at most 1,800    | 1,510                         | `make perf`                           |
-| Frame errors where floating point fails 5% of 4,000 frames           | at most 7.5%     | 5.90%                         | `make accuracy`                       |
-| Standard cells per lane at ZMax 128, macros apart                    | at most 700      | 1,096 (missed)                | `make synth`                          |
-| Worst setup slack at 320 MHz, ZMax 128, before placement             | at least 0       | +118 ps                       | `make synth`                          |
-| Flat layout at ZMax 32: router DRC violations, every net routed      | 0                | 10,006, run stopped (missed)  | `make pnr`                            |
-| Flat layout at ZMax 32: setup and hold slack, WC and BC              | at least 0       | not reached (missed)          | `make pnr`                            |
-| Layout of `kvr_cnu` at ZMax 32: unrouted nets, DRC violations, slack | 0, 0, at least 0 | routing not finished (missed) | `make pnr`                            |
-| Layout of `kvr_top` with `kvr_cnu`: the same figures                 | 0, 0, at least 0 | not run (missed)              | `make pnr`                            |
-| Gate-level checks on the routed netlist of the top                   | pass             | not run (missed)              | `make gate-smoke`, `make gate-xcheck` |
+| Result                                                               | Target           | Measured                                            | Measured by                           |
+|----------------------------------------------------------------------|------------------|-----------------------------------------------------|---------------------------------------|
+| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations            | at most 1,800    | 1,510                                               | `make perf`                           |
+| Frame errors where floating point fails 5% of 4,000 frames           | at most 7.5%     | 5.90%                                               | `make accuracy`                       |
+| Standard cells per lane at ZMax 128, macros apart                    | at most 700      | 1,096 (missed)                                      | `make synth`                          |
+| Worst setup slack at 320 MHz, ZMax 128, before placement             | at least 0       | +118 ps                                             | `make synth`                          |
+| Flat layout at ZMax 32: router DRC violations, every net routed      | 0                | 10,006, run stopped (missed)                        | `make pnr`                            |
+| Flat layout at ZMax 32: setup and hold slack, WC and BC              | at least 0       | not reached (missed)                                | `make pnr`                            |
+| Layout of `kvr_cnu` at ZMax 32: unrouted nets, DRC violations, slack | 0, 0, at least 0 | 6,480 global routing overflows, not routed (missed) | `make pnr`                            |
+| Layout of `kvr_top` with `kvr_cnu`: the same figures                 | 0, 0, at least 0 | not run (missed)                                    | `make pnr`                            |
+| Gate-level checks on the routed netlist of the top                   | pass             | not run (missed)                                    | `make gate-smoke`, `make gate-xcheck` |
 
 The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
 and the RTL fails 5.90% of them, counted from its output beats. The
