@@ -97,7 +97,35 @@ Case                   Stimulus and checks
 ``reset_mid``          One end reset in mid-traffic, an access in the first
                        cycle after the reset.
 ``enables_mid``        Each enable cleared in mid-frame and set again.
+``countdown_unread``   The countdown frames and the switch frame reach the far
+                       end with a bad CRC on every lane: the switch frame is
+                       dropped, never decided in the old mode (CE-1).
 =====================  ========================================================
+
+The following table lists the same-cycle order cases. Each sweeps a timed
+access across the event, one access per frame, and accepts both outcomes
+wherever the specification leaves the order free.
+
+=========================  ====================================================
+Case                       Stimulus and checks
+=========================  ====================================================
+``order_table_check``      Table writes to each kind of entry in use, and a
+                           write swept across the far end's request check,
+                           also before and after an unanswered request
+                           (CE-2 to CE-5)
+``order_switch_boundary``  A SWITCH write swept across a row 0 transfer and
+                           against a running countdown
+``order_status_clear``     A write-1-to-clear of STATUS swept across an event
+                           that sets the same bit
+``order_counter_clear``    CNT_CLEAR swept across a counter increment
+``order_enable_transfer``  TX_EN cleared across a client transfer, RX_EN
+                           cleared across an output transfer
+``order_read_write``       A read and a write presented in the same cycle
+``irq_level``              The interrupt level against STATUS and IRQ_ENABLE
+                           after every read of STATUS
+``access_after_reset``     An access presented from the release of each end's
+                           reset in mid-traffic
+=========================  ====================================================
 
 4. Targets
 ==========

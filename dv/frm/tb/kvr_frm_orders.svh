@@ -452,6 +452,7 @@
     // again (Interface Specification, section 8.1)
     reg_write(0, RegCtrl, 32'h3);
     order_expect_write(0, RegSwitch, 2, RespSlverr, "switch before an answer", access);
+    if (access.resp != RespOkay) order_refused[0]++;
     reg_write(0, RegCtrl, 32'h2);
     reg_write(0, RegCtrl, 32'h3);
     wait_frames(8);
