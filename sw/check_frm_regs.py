@@ -8,7 +8,7 @@ import re
 import sys
 from pathlib import Path
 
-from check_regs import Tally, gcc, header_defines, mask_width, sv_number
+from check_regs import Tally, check_map, gcc, header_defines, mask_width, sv_number
 
 ROOT = Path(__file__).resolve().parent.parent
 
@@ -137,31 +137,7 @@ def main():
     values = package_values(args.pkg)
     defines = header_defines(args.header)
 
-    # Offsets and constants
-    for name in values:
-        if name.startswith(MAP_PREFIXES) and name not in SAME_VALUE:
-            tally.check(False, '%s: constant of the package has no header define' % name)
-    for name, define in SAME_VALUE.items():
-        if name not in values:
-            tally.check(False, '%s: missing from the package' % name)
-        elif values[name] is None:
-            tally.check(False, '%s: value not understood' % name)
-        elif define not in defines:
-            tally.check(False, '%s: %s missing from the header' % (name, define))
-        else:
-            tally.check(values[name] == defines[define],
-                        '%s = 0x%X but %s = 0x%X' % (name, values[name], define,
-                                                     defines[define]))
-
-    # Field widths
-    for name, masks in FIELD_WIDTH.items():
-        for define in masks:
-            if values.get(name) is None or define not in defines:
-                tally.check(False, '%s or %s missing' % (name, define))
-                continue
-            width = mask_width(defines[define])
-            tally.check(width == values[name],
-                        '%s is %d bits but %s is %d' % (define, width, name, values[name]))
+    check_map(tally, values, defines, SAME_VALUE, FIELD_WIDTH, MAP_PREFIXES)
 
     # Every mask sits at its shift, and the fields of a register are disjoint
     for register, fields in REGISTER_FIELDS.items():

@@ -138,6 +138,36 @@ def gcc(header, source, tally, label):
     tally.check(result.returncode == 0, '%s: gcc returned %d' % (label, result.returncode))
 
 
+def check_map(tally, values, defines, same_value, field_width, prefixes):
+    """Package constants against the header defines of the same value, and
+    field widths against the widths of their masks."""
+    # Offsets and constants
+    for name in values:
+        if name.startswith(prefixes) and name not in same_value and name not in field_width:
+            tally.check(False, '%s: constant of the package has no header define' % name)
+    for name, define in same_value.items():
+        if name not in values:
+            tally.check(False, '%s: missing from the package' % name)
+        elif values[name] is None:
+            tally.check(False, '%s: value not understood' % name)
+        elif define not in defines:
+            tally.check(False, '%s: %s missing from the header' % (name, define))
+        else:
+            tally.check(values[name] == defines[define],
+                        '%s = 0x%X but %s = 0x%X' % (name, values[name], define,
+                                                     defines[define]))
+
+    # Field widths
+    for name, masks in field_width.items():
+        for define in masks:
+            if values.get(name) is None or define not in defines:
+                tally.check(False, '%s or %s missing' % (name, define))
+                continue
+            width = mask_width(defines[define])
+            tally.check(width == values[name],
+                        '%s is %d bits but %s is %d' % (define, width, name, values[name]))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--pkg', type=Path, default=ROOT / 'rtl' / 'kvr_pkg.sv')
@@ -148,32 +178,7 @@ def main():
     params = package_params(args.pkg)
     defines = header_defines(args.header)
 
-    # Offsets and constants
-    for name, value in params.items():
-        if name.startswith(MAP_PREFIXES) and name not in SAME_VALUE \
-                and name not in FIELD_WIDTH:
-            tally.check(False, '%s: register of the package has no header define' % name)
-    for name, define in SAME_VALUE.items():
-        if name not in params:
-            tally.check(False, '%s: missing from the package' % name)
-        elif params[name] is None:
-            tally.check(False, '%s: value not understood' % name)
-        elif define not in defines:
-            tally.check(False, '%s: %s missing from the header' % (name, define))
-        else:
-            tally.check(params[name] == defines[define],
-                        '%s = 0x%X but %s = 0x%X' % (name, params[name], define,
-                                                     defines[define]))
-
-    # Field widths
-    for name, masks in FIELD_WIDTH.items():
-        for define in masks:
-            if name not in params or define not in defines:
-                tally.check(False, '%s or %s missing' % (name, define))
-                continue
-            width = mask_width(defines[define])
-            tally.check(width == params[name],
-                        '%s is %d bits but %s is %d' % (define, width, name, params[name]))
+    check_map(tally, params, defines, SAME_VALUE, FIELD_WIDTH, MAP_PREFIXES)
 
     # Header compiles on its own
     gcc(args.header, '#include "%s"\nint kvr_regs_unused;\n' % args.header.name,
