@@ -45,10 +45,10 @@ export PRE_IO_PLACEMENT_TCL = $(KVR_BLOCK)/pins.tcl
 # 127 ps with the clock pin moved, and -delay_buffer_derate and
 # -balance_levels changed nothing in this OpenROAD.
 
-# Mean clock insertion delay of the block's sinks, 463 ps at WC and 280 ps at
-# BC after clock tree synthesis without repair, taken halfway so that inputs
-# keep their hold margin at WC and outputs at BC
-export KVR_PORT_LATENCY ?= 370
+# Mean clock insertion delay of the block's sinks after clock tree synthesis,
+# per corner (make -C syn pnr-clock CLOCK_BLOCK=kvr_cnu)
+export KVR_PORT_LATENCY_WC ?= 465
+export KVR_PORT_LATENCY_BC ?= 282
 
 # =============================================================================
 # Power and routing
