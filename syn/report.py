@@ -259,6 +259,9 @@ def synth_summary(args):
         print(f"  {'total':<30}{totals[0]:>16}{totals[1]:>12.1f}{totals[2]:>8}")
         print(f"  {'flat run':<30}{cells:>16}{area:>12.1f}{macro_count:>8}")
 
+    if failing:
+        fail(f"{len(failing)} setup paths with negative slack")
+
 
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*"
                      r"Peak memory: (\d+)KB\.")
@@ -331,6 +334,21 @@ def layout_summary(args):
                    f"{row['route_memory']:.1f}"]
         print(f"{name:<{width}}" + "".join(f"{value:>{size}}" for value, (_, size)
                                             in zip(values, LAYOUT_COLUMNS)))
+
+    # Release criteria of every layout
+    misses = []
+    for name, row in rows:
+        if row["unrouted"]:
+            misses.append(f"{name}: {row['unrouted']} unrouted nets")
+        if row["drc"]:
+            misses.append(f"{name}: {row['drc']} router DRC violations")
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                worst = row["slack"][corner, check][0]
+                if worst < 0:
+                    misses.append(f"{name}: {check} slack {worst:+.1f} ps at {corner}")
+    if misses:
+        fail("release criteria missed: " + "; ".join(misses))
 
 
 # =============================================================================
