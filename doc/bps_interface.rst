@@ -380,7 +380,9 @@ PILOT_SEED        [30:16]  SEED_Y           Seed of the Y pilot register
 JUMP_THRESHOLD    [5:0]    J
 STATUS            [0]      SLIP             Set by every detected slip
 STATUS            [1]      OVERFLOW         Set by every dropped event
-STATUS            [2]      FRAMING          Set by every framing error
+STATUS            [2]      FRAMING          Set by every framing error, in
+                                            the cycle in which FRAMING_ERRORS
+                                            counts it
 IRQ_ENABLE        [2:0]    ENABLE           One enable per STATUS bit
 EVENT             [15:0]   INDEX            Symbol index of the pilot,
                                             saturated at 65,535
@@ -409,17 +411,17 @@ Counter           Increments by one for
 ================  ============================================================
 BURSTS            every burst started, with or without a framing error
 SYMBOLS           every accepted input beat
-PILOTS            every pilot symbol checked
+PILOTS            every pilot symbol, the first of a burst included
 SLIPS_X, SLIPS_Y  every slip detected in that polarization
 FRAMING_ERRORS    every framing error of section 8
 DROPPED_EVENTS    every event that found the event FIFO full
 ================  ============================================================
 
-The input counters count a beat in the cycle after its transfer. SYMBOLS and
-FRAMING_ERRORS count it there, and BURSTS counts a burst in the cycle after it
-starts. A start beat that is held while a burst is open (section 5.1) is
-therefore counted in SYMBOLS and FRAMING_ERRORS in the cycle after its
-transfer and in BURSTS in the cycle after its burst starts, N slots later.
+A beat transferred in cycle n is counted at the end of cycle n + 1. A read
+served in cycle n + 1 returns the count without it, one served in cycle n + 2
+or later returns it, and a CNT_CLEAR served in cycle n + 1 wins over it. A
+start beat that is held while a burst is open (section 5.1) is counted in
+SYMBOLS and FRAMING_ERRORS in the same way, and in BURSTS N slots later.
 
 6.5 Access rules
 ----------------
@@ -446,11 +448,14 @@ oldest event with VALID set and removes it. When both polarizations slip at
 one pilot, the X event is recorded before the Y event. An event that finds the
 FIFO holding E events is dropped, DROPPED_EVENTS increments and STATUS.OVERFLOW
 is set. A read that removes an event in the same cycle does not make room for
-it.
+it. What a pilot records in PILOTS, SLIPS_X, SLIPS_Y, DROPPED_EVENTS, STATUS
+and the event FIFO is updated after the estimate of the pilot is complete,
+and a read served two cycles before the output beat of the pilot is valid, or
+later, returns it.
 
 The STATUS bits are sticky and are cleared by writing 1. ``irq_o`` is 1 while
-any STATUS bit and its IRQ_ENABLE bit are both 1. It follows a change of
-STATUS or IRQ_ENABLE in the cycle after the change.
+any STATUS bit and its IRQ_ENABLE bit are both 1. It changes in the first
+cycle in which a read returns the changed STATUS or IRQ_ENABLE.
 
 8. Errors
 =========
@@ -561,3 +566,12 @@ Slips               Every pilot interval with one injected quarter-turn step
 Cells               At most 30,000 standard cells in the default build,
                     memory macros counted apart
 ==================  ==========================================================
+
+A symbol error is a wrong level in either component of one polarization, so
+the symbol error ratio is taken over both polarizations of every symbol,
+pilots included (524,288 in 64 bursts of 4,096 symbols). The floating-point
+BPS takes the block's input samples and follows section 5 in exact
+arithmetic. Its test phases and derotation are exact rotations without
+rounding or saturation, its distance is the squared distance to the nearest
+grid point without clamping, scaling or saturation, and it decides each
+component to the nearest level.

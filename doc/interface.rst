@@ -130,7 +130,9 @@ belongs to the oldest queued job that has no frame yet, and its length is given
 by the job's profile (section 6.1). ``s_axis_tready`` is low while no such job
 exists or while both channel slots are occupied, except while the tail of an
 overlong frame is dropped (section 9.2). With two channel slots in the block,
-the next frame can be received while the current one decodes.
+the next frame can be received while the current one decodes. A result held
+on the output keeps no channel slot, so while it is held the block takes the
+frames of the next two jobs and then holds ``s_axis_tready`` low.
 
 Every accepted job produces exactly one result on the output stream, and
 results leave in the order the jobs were accepted. A refused submission
@@ -211,11 +213,23 @@ STATUS        [0]     BUSY        RO    The job queue is not empty
 STATUS        [1]     INGEST      RO    A frame is being received or dropped
 STATUS        [2]     DECODE      RO    A frame is being copied, decoded or
                                         read out in its final pass
-STATUS        [3]     OUTPUT      RO    A result is held or being sent
+STATUS        [3]     OUTPUT      RO    A result is formed, held or sent
 QUEUE_STATUS  [3:0]   COUNT       RO    Jobs in the queue, 0 to 8
 QUEUE_STATUS  [8]     FULL        RO    COUNT is 8
 QUEUE_STATUS  [9]     EMPTY       RO    COUNT is 0
 ============  ======  ==========  ====  =======================================
+
+INGEST is 1 from the cycle in which ``s_axis_tready`` rises for a frame to the
+transfer with ``s_axis_tlast`` that ends the frame or its dropped tail, and
+for one more cycle for every column that a short frame leaves incomplete. From
+0, DECODE rises three cycles after the beat that completes a frame's length,
+or two cycles after INGEST falls for a short frame. Unless a further frame is
+complete by then, it falls before the first beat of the frame's result is
+valid. OUTPUT is 1 from the start of a frame's final pass, at least COLS + 9
+cycles before the first beat of its result is valid, to the transfer of its
+status beat. When the status beat of the last job in the queue is
+transferred, OUTPUT reads 0 from the next cycle and BUSY from the cycle after,
+and INGEST and DECODE are already 0 unless a tail is still being dropped.
 
 5.4 JOB_SUBMIT
 --------------
@@ -255,7 +269,7 @@ Bit  Name            Set by
 
 A job retires when its status beat is accepted on the output stream. The
 counters and interrupt bits that count jobs are updated within two cycles of
-that acceptance.
+that acceptance, and so are QUEUE_STATUS and STATUS.BUSY.
 
 5.6 Counters
 ------------
@@ -462,12 +476,14 @@ writes at step k can be read by a later layer without a stall only at least
 host should order each layer's entries as follows:
 
 * In read order, the columns the layer shares with its two predecessors come
-  last.
+  last, and those it shares with the layer just before come last of all.
 * In write order, the columns the layer shares with its successor come first,
   followed by those it shares with the layer after the successor. Each group
   is written in the order the reading layer reads it.
 
-Any other order decodes to the same result and only costs cycles.
+The predecessors of the first layers are the last layers of the range, and
+the successors of the last layers are the first. Any other order decodes to
+the same result and only costs cycles.
 
 8. Decoding
 ===========
@@ -649,8 +665,12 @@ release the input stream must start with the first beat of a new frame.
 =======================
 
 The following table gives the outcome wherever two requests meet on one address
-or resource. Where the order is free, either outcome can be seen and a
-testbench must accept both.
+or resource. An access is served in the cycle before its response is valid,
+and an EDGE or WEIGHT access is served in its memory two or three cycles
+before. A read returns the state of that cycle, and a write changes the state
+from the next cycle on. Whether a submission or a write is refused is decided
+in the cycle before it is served, or earlier for EDGE and WEIGHT. Where the
+order is free, either outcome can be seen and a testbench must accept both.
 
 ===============  ============================  ==============================
 Resource         Requests                      Outcome
@@ -720,3 +740,13 @@ A frame takes roughly ITERATIONS times EDGE_COUNT cycles of reads, plus read
 stalls, the write-back of the last layer and about one cycle per column for the
 final pass. At the target, the input stream of the profile above is busy in
 about 36% of the cycles, with 640 input beats and 65 output beats per frame.
+
+The error rate is taken on a fixed-seed code of the shape of the cycle target
+(8 layers, 40 columns of which 32 carry information, 140 circulants,
+Z = 128) in the edge order of section 7.3, with ten iterations and early
+termination. Its weights are a fixed-seed set that rises from about 0.70 in
+the first iteration towards 0.92, with a spread per edge and iteration, and
+its offsets are drawn from 0, 1 and 2 with probabilities 1/2, 1/3 and 1/6.
+The input byte of a bit is floor(3L + 0.5) clipped to -128 to 127, where
+L = 2y/σ² is the channel LLR of the received value y. The floating-point
+decoder runs the same schedule, weights and offsets on the unrounded 3L.

@@ -542,7 +542,8 @@ The following table lists the targets and the make target that measured each.
 | Top-level cases bit-exact on the routed netlist               | pass            | 2 of 2          | `make bps-gate-smoke` |
 | Control outputs known for 400 cycles after reset              | pass            | pass            | `make bps-gate-xcheck` |
 
-The floating-point BPS fails 9.998e-3 of the 262,144 symbols of 64 bursts at
+The floating-point BPS fails 9.998e-3 of the 524,288 single-polarization
+symbols (both polarizations of the 262,144 symbols of 64 bursts) at
 22.55 dB with a linewidth-symbol-time product of 2e-5, and the RTL fails
 1.020e-2 of them, bit-exact with the fixed-point model. The ratio was measured again on the released RTL, with the
 same result. The synthesis
