@@ -45,9 +45,9 @@ export PRE_IO_PLACEMENT_TCL = $(KVR_BLOCK)/pins.tcl
 # 127 ps with the clock pin moved, and -delay_buffer_derate and
 # -balance_levels changed nothing in this OpenROAD.
 
-# Clock pin of an ungated flop whose insertion delay after clock tree
-# synthesis was within 3 ps of the mean of the block's sinks at both corners
-# (465 ps at WC, 282 ps at BC, make -C syn pnr-clock CLOCK_BLOCK=kvr_cnu)
+# Clock pin of an ungated flop, whose insertion delay after clock tree
+# synthesis lies near the mean of the block's sinks at both corners
+# (make -C syn pnr-clock CLOCK_BLOCK=kvr_cnu)
 export KVR_PORT_REFERENCE = chk_group_q[0]$$_DFF_P_/CLK
 
 # =============================================================================
