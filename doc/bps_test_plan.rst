@@ -99,6 +99,9 @@ Command                                     Action
                                             expected output beat
 ``wait CYCLES``                             Idle cycles
 ``reset CYCLES``                            Reset in the middle of traffic
+``powerup EDGES``                           Power-up reset of EDGES rising
+                                            edges in place of 4, legal only
+                                            as the first command
 ``irq LEVEL``                               Check ``irq_o``, one level or three
                                             joined by ``/``
 ``irqwait LEVEL CYCLES``                    Check ``irq_o`` reaches the level
@@ -365,6 +368,12 @@ Case                      Content and checks                                  Co
 ``reset_traffic``         Reset with beats in flight and with the output      Section 9
                           held, register and counter values after reset,
                           a stream beat, a write and a read from the release
+``reset_one_edge``        Power-up reset of one rising edge from random       Section 9
+                          state, then a burst. Resets of one edge while a
+                          burst is taken and sent, at 2C successive cycles
+                          after its 40th output beat, each followed by a
+                          burst. Outputs, counters and STATUS.
+``reset_two_edges``       As ``reset_one_edge`` with resets of two edges      Section 9
 ``random_traffic``        Random bursts, missing marks and registers with     Sections 5, 8
                           sink holds of 1,000 to 4,000 cycles
 ========================  ==================================================  =================

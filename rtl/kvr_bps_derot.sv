@@ -436,6 +436,25 @@ module kvr_bps_derot
 
   assign fill = write_ptr_q - read_ptr_q;
 
+  // Edges since the release of reset, up to Latency. $past keeps its samples
+  // through a reset, so a look-back of Latency edges counts only once
+  // past_valid is set, when every sample that it reaches was taken after the
+  // release.
+  localparam int unsigned ReleasedWidth = $clog2(Latency + 1);
+
+  logic [ReleasedWidth-1:0] released_q;
+  logic                     past_valid;
+
+  assign past_valid = released_q == ReleasedWidth'(Latency);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else if (!past_valid) begin
+      released_q <= released_q + 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -450,7 +469,7 @@ module kvr_bps_derot
   assert property (phase_i.valid |=> !phase_i.valid);
 
   assert_one_beat_per_phase :
-  assert property (beat_valid_o == $past(phase_i.valid, Latency));
+  assert property (beat_valid_o == (past_valid && $past(phase_i.valid, Latency)));
 
   assert_check_with_pilot_beat :
   assert property (check_o.pilot |-> beat_valid_o && beat_o.pilot);

@@ -149,6 +149,25 @@ module kvr_bps_metric
 
 `ifndef SYNTHESIS
 
+  // Edges since the release of reset, up to Latency. $past keeps its samples
+  // through a reset, so a look-back of Latency edges counts only once
+  // past_valid is set, when every sample that it reaches was taken after the
+  // release.
+  localparam int unsigned ReleasedWidth = $clog2(Latency + 1);
+
+  logic [ReleasedWidth-1:0] released_q;
+  logic                     past_valid;
+
+  assign past_valid = released_q == ReleasedWidth'(Latency);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else if (!past_valid) begin
+      released_q <= released_q + 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -166,7 +185,7 @@ module kvr_bps_metric
   else $error("kvr_bps_metric: first beat not %0d cycles after the slot start", Latency);
 
   BeatHasSlot :
-  assert property (dist_o.valid && dist_o.cycle == '0 |->
+  assert property (dist_o.valid && dist_o.cycle == '0 |-> past_valid &&
       $past(slot_i.valid, Latency) && dist_o.slot == $past(slot_i.slot, Latency))
   else $error("kvr_bps_metric: first beat without its slot");
 

@@ -112,12 +112,31 @@ module kvr_bps_track
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Edges since the release of reset, up to Latency. $past keeps its samples
+  // through a reset, so a look-back of Latency edges counts only once
+  // past_valid is set, when every sample that it reaches was taken after the
+  // release.
+  localparam int unsigned ReleasedWidth = $clog2(Latency + 1);
+
+  logic [ReleasedWidth-1:0] released_q;
+  logic                     past_valid;
+
+  assign past_valid = released_q == ReleasedWidth'(Latency);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else if (!past_valid) begin
+      released_q <= released_q + 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
   assert_one_phase_per_estimate :
-  assert property (phase_o.valid == $past(est_i.valid, Latency));
+  assert property (phase_o.valid == (past_valid && $past(est_i.valid, Latency)));
 
   assert_estimates_apart :
   assert property (est_i.valid |=> !est_i.valid);

@@ -280,6 +280,25 @@ module kvr_bps_window
   endclocking
   default disable iff (!rst_ni);
 
+  // Edges since the release of reset, up to Latency. $past keeps its samples
+  // through a reset, so a look-back of Latency edges counts only once
+  // past_valid is set, when every sample that it reaches was taken after the
+  // release.
+  localparam int unsigned ReleasedWidth = $clog2(Latency + 1);
+
+  logic [ReleasedWidth-1:0] released_q;
+  logic                     past_valid;
+
+  assign past_valid = released_q == ReleasedWidth'(Latency);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else if (!past_valid) begin
+      released_q <= released_q + 1'b1;
+    end
+  end
+
   // Rows written by symbol slots of the current burst
   logic [Slots-1:0] row_live_q;
 
@@ -327,7 +346,7 @@ module kvr_bps_window
   else $error("kvr_bps_window: estimate not %0d cycles after the last beat", Latency);
 
   EstimateHasSlot :
-  assert property (est_o.valid |->
+  assert property (est_o.valid |-> past_valid &&
       $past(dist_i.valid && dist_i.cycle == LastCycle && dist_i.slot.ctl.emit, Latency))
   else $error("kvr_bps_window: estimate without an emitting slot");
 

@@ -248,6 +248,11 @@ class Case:
         self.read(EVENT, 0)
         self.read(EVENT_FILL, 0)
 
+    def power_up(self, edges):
+        """Power-up reset of EDGES rising edges, before any other command."""
+        assert len(self.lines) == 1, 'powerup must be the first command'
+        self.line(f'powerup {edges}')
+
     def reset(self, cycles=3):
         self.line(f'reset {cycles}')
         self.power_on()

@@ -1434,6 +1434,55 @@ def status_orders(args, rng):
 
 
 # =============================================================================
+# Resets of one and two rising edges
+# =============================================================================
+
+def short_resets(args, rng, edges):
+    """Power-up reset and resets during traffic, each held for EDGES edges.
+
+    Each reset in traffic comes at a further cycle after the 40th output beat
+    of a burst, so that over 2C offsets it meets every cycle of a slot while
+    symbols are taken, derotated and sent.
+    """
+    c = Case(args.cfg, f'power-up reset and resets in traffic of {edges} rising edges')
+    c.power_up(edges)
+    cycles = args.cfg.phases // args.cfg.per_cycle
+
+    # Burst from the power-up release
+    set_regs(c, half_window=8, period=16)
+    ch = channel(args, rng, 120, 2 * cycles + 2, period=16, snr_db=SNR_LOW)
+    c.send(beats_of(ch.containers[0]))
+    c.check_counters()
+    c.check_status()
+
+    # Resets while a burst is taken and sent
+    c.line('traffic 0 0')
+    for offset in range(2 * cycles):
+        c.send(beats_of(ch.containers[1 + offset]))
+        c.line('outwait 40')
+        c.line(f'wait {offset}')
+        c.reset(edges)
+        set_regs(c, half_window=8, period=16)
+    c.line('traffic')
+
+    # Burst, counters and status from the last release
+    c.send(beats_of(ch.containers[-1]))
+    c.check_counters()
+    c.check_status()
+    return c
+
+
+@case
+def reset_one_edge(args, rng):
+    return short_resets(args, rng, 1)
+
+
+@case
+def reset_two_edges(args, rng):
+    return short_resets(args, rng, 2)
+
+
+# =============================================================================
 # Performance
 # =============================================================================
 

@@ -777,12 +777,15 @@ module kvr_bps_tb;
   // ===========================================================================
 
   initial begin
-    string case_dir;
-    string script_path;
-    int    script;
-    string line;
-    int    line_number;
-    int unsigned seed;
+    string           case_dir;
+    string           script_path;
+    int              script;
+    string           line;
+    int              line_number;
+    tokens_t         head;
+    longint unsigned count;
+    int unsigned     power_reset;
+    int unsigned     seed;
 
     seed        = 1;
     line_number = 0;
@@ -797,18 +800,32 @@ module kvr_bps_tb;
              case_dir, seed, run_gap, run_stall, TbCfg.TestPhases, TbCfg.PhasesPerCycle,
              TbCfg.SampleWidth, TbCfg.DistWidth, TbCfg.MaxHalfWindow);
 
-    // Initial reset
-    rst_ni = 1'b1;
-    #1 rst_ni = 1'b0;
-    repeat (InitialReset) @(posedge clk);
-    rst_ni <= 1'b1;
-
-    // Script
+    // Script up to its first command, which may be powerup N, the number of
+    // rising edges of the power-up reset
     script_path = {case_dir, "/script.txt"};
     script = (case_dir.len() == 0) ? 0 : $fopen(script_path, "r");
+    while (script != 0 && head.size() == 0 && $fgets(line, script) != 0) begin
+      head = split_line(line);
+      line_number++;
+    end
+
+    power_reset = InitialReset;
+    if (head.size() == 2 && head[0] == "powerup" && parse_decimal(head[1], count)
+        && count != 0) begin
+      power_reset = 32'(count);
+      head        = {};
+    end
+
+    // Power-up reset
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
+    repeat (power_reset) @(posedge clk);
+    rst_ni <= 1'b1;
+
     if (script == 0) begin
       kvr_tb_pkg::check_fail($sformatf("cannot open %s", script_path));
     end else begin
+      if (head.size() != 0) run_command(head, line_number);
       while ($fgets(line, script) != 0) begin
         tokens_t tokens;
         tokens = split_line(line);
