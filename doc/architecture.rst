@@ -209,6 +209,18 @@ visit, also in a code of one layer. The rotation state r[c] is updated at the
 APP write, not at the read, so a layer whose write-back is cancelled leaves no
 trace.
 
+Two profile errors would let a layer read an old record or a sign entry that
+an older layer still writes, so ``kvr_sched`` starts such a layer only when
+every layer slot is free. In a range of more than MaxLayers layers, every layer
+from MaxLayers - 1 on uses the old record and the sign entries of layer
+MaxLayers - 1, and a layer waits when the layer before it in the same
+iteration had the same number. A repeated column is cleared from the
+scoreboard by its first write step, so the next visit of its layer could read
+a sign before the later step has written it. After a read of a repeated
+column, or a layer whose write order is not a permutation, every later layer
+of the frame waits in the same way. A profile without errors never meets
+either wait, so its throughput is unchanged.
+
 A column that layer L writes at step k and a later layer reads at position j
 stalls that read unless j comes at least Λ + 1 + k cycles after L's last read.
 This holds for the next layer and for the one after it, whose reads overlap L's
@@ -317,7 +329,8 @@ slot record of its slot in W0, so no write-side record register exists. Both
 record memories are 1R1W, each has one write and one read port user, and no
 access ever waits for another. The sign memory write in W2 comes at least four
 cycles ahead of the next read of the same entry, which the scoreboard
-guarantees.
+guarantees together with the layer start rule of section 4.3 for malformed
+profiles.
 
 5.3 Reports and weights
 -----------------------

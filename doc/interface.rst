@@ -623,10 +623,11 @@ when any of the following holds for the profile's range and descriptor:
 * The number of layers differs from LAYERS.
 
 These replacements guarantee that decoding finishes and that the job reaches
-its status beat. The result of a job with PROFILE_ERR has the normal number of
-beats, and TAG, LENGTH_ERR and PROFILE_ERR are exact. The decided bits,
-ITERATIONS, CONVERGED and BITS_CHANGED are unspecified. Other jobs, including
-the next job, are not affected.
+its status beat. Such a job can take longer to decode than a job without
+errors on a range of the same size. The result of a job with PROFILE_ERR has
+the normal number of beats, and TAG, LENGTH_ERR and PROFILE_ERR are exact. The
+decided bits, ITERATIONS, CONVERGED and BITS_CHANGED are unspecified. Other
+jobs, including the next job, are not affected.
 
 10. Reset
 =========

@@ -51,10 +51,11 @@ Unit        Builds and runs               Checks
             z32_a9_w8, z16_a9_w6, seeds   checks and flip reports against a sequential
             1 to 3                        layered model, degrees 1 and 32, zero
                                           weights, reset with traffic in flight
-``sched``   ZMax 128 and 32, 22 runs of   Edge fetch, scoreboard, layer slots, write
+``sched``   ZMax 128 and 32, 25 runs of   Edge fetch, scoreboard, layer slots, write
             the scenarios random,         order, profile errors, early termination,
-            errors, et, share, perf,      copy and final pass against an expected read
-            perf_et and reset             sequence
+            errors, et, share, storage,   copy and final pass against an expected read
+            perf, perf_et and reset       sequence, layer starts on shared storage
+                                          and after a repeated column
 ``csr``     z128_w6, z32_w4, z256_w8,     Register map, access types, VALID field
             seeds 1 to 3                  checks, submission and in-use refusals,
                                           interrupt, counters, same-cycle priorities,
@@ -102,6 +103,12 @@ Case                        Content
                             off and mixed
 ``test_profile_errors``     One malformed profile of each kind, each followed
                             by a good job
+``test_layers_past_limit``  13 layers of degree 3 in a range with LAYERS 12,
+                            read back to back, then a good job
+``test_layers_past_short``  15 layers of degree 2 in a range with LAYERS 12,
+                            then a good job
+``test_repeated_visits``    One-layer codes of degree 4 to 8 whose repeated
+                            column is written first and last, then a good job
 ``test_length_errors``      Early and missing ``s_axis_tlast``, a drop with no
                             job waiting
 ``test_regs_descriptor``    VALID field checks, one bad field at a time
@@ -161,8 +168,20 @@ Case                        Content
                             channel slots taken, the next frame held
 ``test_submit_order``       Entries and weights of a valid profile rewritten
                             between two jobs on one frame
+``test_reset_one_edge``     Power-up reset of one rising edge from random
+                            state, then resets of one edge at 18 cycles spread
+                            over four jobs while frames are taken and results
+                            sent, each followed by a reload, and jobs from the
+                            last release
 ``regs_access``             Directed register access script
 ==========================  ===================================================
+
+``make perf`` checks throughput outside CI. It runs the ``perf`` case once
+with no source gap and no sink stall and takes the intervals between the
+status beats of the eight back-to-back frames, leaving out the first interval.
+The run fails when any of the other six intervals is above 1,800 cycles, the
+target of the Kinvara-LDPC Interface Specification, section 12, and it prints
+their mean and the worst of them.
 
 ``test_access_timing`` also checks decode time. It decodes one frame twice in
 each round, once alone and once with host accesses to the edge table, and a
@@ -373,9 +392,9 @@ Length errors                  9.2      ingest      ``test_length_errors``,     
                                                                                 ``cov_drop_without_job``,
                                                                                 ``cov_status_length_error``
 Profile errors of each kind    9.3      sched       ``test_profile_errors``,    ``cov_perr_column``,
-                                                    ``test_both_errors``        ``cov_perr_shift``,
-                                                                                ``cov_perr_degree_limit``,
-                                                                                ``cov_perr_missing_last``,
+                                                    ``test_both_errors``,       ``cov_perr_shift``,
+                                                    ``test_repeated_visits``,   ``cov_perr_degree_limit``,
+                                                    ``test_layers_past_limit``  ``cov_perr_missing_last``,
                                                                                 ``cov_perr_write_order``,
                                                                                 ``cov_sb_repeated_column``,
                                                                                 ``cov_perr_layer_count``,
@@ -384,8 +403,8 @@ Interrupt and counters         4.3,     csr         ``test_regs``,              
                                5.5,                 ``test_reset``              ``cov_irq_cleared``
                                5.6
 Reset in operation             10       all         ``test_reset``,             ``cov_reset_mid_frame``,
-                                                    ``test_reset_cut``          ``cov_reset_frame_held``,
-                                                                                ``cov_reset_output_pending``,
+                                                    ``test_reset_cut``,         ``cov_reset_frame_held``,
+                                                    ``test_reset_one_edge``     ``cov_reset_output_pending``,
                                                                                 ``cov_reset_mid_write``
 Concurrent requests            11       csr         ``test_same_cycle``,        ``cov_read_write_together``,
                                                     ``test_races``,             ``cov_reload_while_decoding``

@@ -512,6 +512,11 @@ module kvr_cnu #(
   assert property (!(old_rec_re && rec_we && rd_meta_q[2].layer == acc_meta.layer))
   else $error("kvr_cnu: old record of layer %0d read while written", acc_meta.layer);
 
+  SignNoCollision :
+  assert property (!(sign_re && wr2_valid_q && rd_meta_q[3].layer == wr2_meta_q.layer &&
+      rd_meta_q[3].pos == wr2_meta_q.pos))
+  else $error("kvr_cnu: sign of layer %0d read while written", wr2_meta_q.layer);
+
   SlotRecordNoCollision :
   assert property (!(slot_rec_re && rec_we && wr_step_i.slot == acc_meta.slot))
   else $error("kvr_cnu: slot record %0d read while written", acc_meta.slot);

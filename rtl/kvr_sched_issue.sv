@@ -83,6 +83,26 @@ module kvr_sched_issue #(
   assign slot_sel = ent_first_i ? alloc_slot : cur_slot_q;
 
   // ===========================================================================
+  // Per-layer storage order
+  // ===========================================================================
+
+  // Layers from MaxLayers - 1 on share the old record and the sign memory
+  // entries of that layer. A repeated column lets the next visit of its layer
+  // pass the scoreboard before the visit ahead of it has written every sign.
+  // A layer numbered like the one before it in the same iteration, and every
+  // layer after a profile error found here, therefore starts only once every
+  // slot is free, so it never reads an entry that an older layer still writes.
+  logic                  prev_valid_q;
+  logic [LayerWidth-1:0] prev_layer_q;
+  logic [ IterWidth-1:0] prev_iter_q;
+  logic                  layer_shared;
+  logic                  err_q;
+  logic                  store_stall;
+
+  assign layer_shared = prev_valid_q && ent_layer_i == prev_layer_q && ent_iter_i == prev_iter_q;
+  assign store_stall  = (layer_shared || err_q) && !(&free_q);
+
+  // ===========================================================================
   // Scoreboard check
   // ===========================================================================
 
@@ -107,7 +127,7 @@ module kvr_sched_issue #(
   // With early termination no layer of iteration t+2 starts before the
   // verdict of iteration t
   assign et_block = et_en_i && ((IterWidth + 2)'(ent_iter_i) >= (IterWidth + 2)'(verdicts_i) + 2);
-  assign slot_stall = ent_first_i && (!alloc_ok || et_block);
+  assign slot_stall = ent_first_i && (!alloc_ok || et_block || store_stall);
   assign issue = run_i && !discard_i && ent_valid_i && wt_rdy_i && !col_stall && !slot_stall;
 
   assign ent_pop_o = issue;
@@ -139,6 +159,20 @@ module kvr_sched_issue #(
           cur_slot_q         <= alloc_slot;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+      prev_layer_q <= '0;
+      prev_iter_q  <= '0;
+    end else if (start_i || discard_i) begin
+      prev_valid_q <= 1'b0;
+    end else if (issue && ent_first_i) begin
+      prev_valid_q <= 1'b1;
+      prev_layer_q <= ent_layer_i;
+      prev_iter_q  <= ent_iter_i;
     end
   end
 
@@ -217,7 +251,6 @@ module kvr_sched_issue #(
   logic [PosWidth-1:0] max_q;
   logic                dup_now;
   logic [PosWidth-1:0] max_now;
-  logic                err_q;
 
   assign dup_now   = !ent_first_i && (dup_q || seen_q[ent_worder_i]);
   assign max_now   = (ent_first_i || ent_worder_i > max_q) ? ent_worder_i : max_q;

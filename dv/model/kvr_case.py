@@ -47,6 +47,8 @@ sink run in the background while later commands run.
                                 the data of a write, b and r wait for BVALID
                                 or RVALID of a write or read with its ready
                                 held low
+    powerup N                   as the first command only, hold the power-up
+                                reset for N rising edges instead of 4
     mark NAME                   print the current cycle with NAME
     sinkhold N                  hold the sink's tready low for the next N
                                 cycles, on top of +sink_stall, end any

@@ -593,6 +593,92 @@ def test_profile_errors(args, rng):
     return case
 
 
+def long_range_profile(rng, layers, degree, cols, z, base):
+    """A range of more layers than LAYERS allows.
+
+    Neighbouring layers share no column, and the recommended edge order keeps
+    the layer after next from waiting, so the layers read back to back.
+    """
+    ring = rng.permutation(cols)
+    shifts = {}
+    for layer in range(layers):
+        for k in range(degree):
+            col = int(ring[(degree * layer + k) % cols])
+            shifts[(layer, col)] = int(rng.integers(z))
+    code = cg.Code(layers, cols, z, shifts)
+    profile = cg.make_profile(code, base)
+    profile.layers = MAX_LAYERS
+    profile.info_cols = cols // 2
+    return profile
+
+
+def layers_past_limit(args, rng, name, layers, degree):
+    """A job whose short layers past the twelfth share per-layer storage."""
+    case = new_case(args, f'{name}: {layers} layers of degree {degree} in a '
+                    f'range with LAYERS {MAX_LAYERS}, then an exact job')
+    z = 16
+    weights = cg.trained_weights(rng, case.cfg)
+    loader = Loader(case)
+    profile = long_range_profile(rng, layers, degree, 8, z, 0)
+    loader.load_profile(0, profile, weights, 3)
+    code = cg.random_code(rng, 4, 8, z)
+    loader.load(1, code, weights, 3)
+
+    # The layers run back to back only with no stall at either stream
+    case.emit('traffic 0 0')
+    beats = frames_for(rng, code, 2, 3.0)
+    jobs = case.run_jobs([(0, 3, False, beats[0]), (1, 3, False, beats[1])])
+    assert jobs[0].result['profile_error']
+    assert not jobs[1].result['profile_error']
+    case.emit('traffic')
+    case.finish()
+    return case
+
+
+@test
+def test_layers_past_limit(args, rng):
+    return layers_past_limit(args, rng, 'test_layers_past_limit', 13, 3)
+
+
+@test
+def test_layers_past_short(args, rng):
+    return layers_past_limit(args, rng, 'test_layers_past_short', 15, 2)
+
+
+@test
+def test_repeated_visits(args, rng):
+    """One-layer codes whose repeated column is written first and last."""
+    case = new_case(args, 'test_repeated_visits: one layer with a '
+                    'repeated column, first and last in write order, then an '
+                    'exact job')
+    z = 16
+    weights = cg.trained_weights(rng, case.cfg)
+    loader = Loader(case)
+    degrees = range(4, 9)
+    for p, degree in enumerate(degrees):
+        others = rng.permutation(range(1, 8))[:degree - 2]
+        columns = [0] + [int(c) for c in others] + [0]
+        order = [degree - 1] + list(range(1, degree - 1)) + [0]
+        edges = [Edge(col, int(rng.integers(z)), k == degree - 1, order[k])
+                 for k, col in enumerate(columns)]
+        loader.load_profile(p, Profile(z, 1, 8, 4, loader.next_base, edges),
+                            weights, 3)
+    code = cg.random_code(rng, 4, 8, z)
+    good = len(degrees)
+    loader.load(good, code, weights, 3)
+
+    # The next visit passes the scoreboard at the first write of the column
+    case.emit('traffic 0 0')
+    beats = frames_for(rng, code, len(degrees) + 1, 3.0)
+    specs = [(p, 3, False, beats[p]) for p in range(len(degrees))]
+    jobs = case.run_jobs(specs + [(good, 3, False, beats[-1])])
+    assert all(job.result['profile_error'] for job in jobs[:-1])
+    assert not jobs[-1].result['profile_error']
+    case.emit('traffic')
+    case.finish()
+    return case
+
+
 @test
 def test_length_errors(args, rng):
     case = new_case(args, 'test_length_errors: early and missing tlast')
@@ -3370,6 +3456,45 @@ def test_submit_order(args, rng):
         case.queue_job(waiting)
         case.queue_job(second)
         case.drain()
+    case.finish()
+    return case
+
+
+@test
+def test_reset_one_edge(args, rng):
+    """Power-up reset and resets in traffic held for one rising edge.
+
+    The resets come at spread cycles after four jobs are submitted, so that
+    they fall while input frames are taken and results are sent.
+    """
+    case = new_case(args, 'test_reset_one_edge: power-up reset and resets in '
+                    'traffic of one rising edge')
+    case.emit('powerup 1')
+    z = lifting(args, args.zmax)
+    code = cg.random_code(rng, 4, 16, z)
+    weights = cg.trained_weights(rng, case.cfg)
+    cap = 2
+
+    def reload():
+        Loader(case).load(0, code, weights, cap)
+
+    case.comment('jobs from the power-up release')
+    reload()
+    case.run_jobs(jobs_on(0, cap, False, frames_for(rng, code, 2, 3.0)))
+    case.check_counters()
+
+    case.comment('resets while frames are taken and results sent')
+    case.emit('traffic 0 0')
+    for cycles in range(100, 1400, 75):
+        case.run_jobs(jobs_on(0, cap, False, frames_for(rng, code, 4, 3.0)),
+                      drain=False)
+        case.wait(cycles)
+        case.reset(1)
+        reload()
+    case.emit('traffic')
+
+    case.comment('jobs from the last release')
+    case.run_jobs(jobs_on(0, cap, False, frames_for(rng, code, 2, 3.0)))
     case.finish()
     return case
 

@@ -258,11 +258,13 @@ def command_perf(args):
     if not gaps:
         print('perf: too few back-to-back frames to measure')
         return 1
+    # The target holds for every frame, so the worst interval decides
     average = sum(gaps) / len(gaps)
-    verdict = 'met' if average <= PERF_TARGET else 'MISSED'
-    print(f'perf: {average:.1f} cycles per frame over {len(gaps)} back-to-back frames '
-          f'(worst {max(gaps)}, target {PERF_TARGET}, {verdict})')
-    return status
+    worst = max(gaps)
+    verdict = 'met' if worst <= PERF_TARGET else 'MISSED'
+    print(f'perf: {average:.1f} cycles per frame on average, worst {worst}, over '
+          f'{len(gaps)} back-to-back frames (target {PERF_TARGET} for every frame, {verdict})')
+    return status or (0 if worst <= PERF_TARGET else 1)
 
 
 def main(argv=None):

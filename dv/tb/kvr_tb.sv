@@ -715,14 +715,17 @@ module kvr_tb;
   // ===========================================================================
 
   initial begin
-    string case_dir;
-    string script_path;
-    int    script;
-    string line;
-    int    line_number;
-    int unsigned seed;
-    int unsigned src_gap;
-    int unsigned sink_stall;
+    string           case_dir;
+    string           script_path;
+    int              script;
+    string           line;
+    int              line_number;
+    tokens_t         head;
+    longint unsigned count;
+    int unsigned     power_reset;
+    int unsigned     seed;
+    int unsigned     src_gap;
+    int unsigned     sink_stall;
 
     seed        = 1;
     src_gap     = 0;
@@ -741,21 +744,33 @@ module kvr_tb;
     $display("case %s seed %0d src_gap %0d sink_stall %0d zmax %0d app %0d weight %0d", case_dir,
              seed, src_gap, sink_stall, TbCfg.ZMax, TbCfg.AppWidth, TbCfg.WeightWidth);
 
-    // Initial reset
-    rst_ni = 1'b1;
-    #1 rst_ni = 1'b0;
-    repeat (InitialReset) @(posedge clk);
-    rst_ni <= 1'b1;
-
-    // Script
+    // Script up to its first command, which may be powerup N, the number of
+    // rising edges of the power-up reset
     script_path = {case_dir, "/script.txt"};
     script = (case_dir.len() == 0) ? 0 : $fopen(script_path, "r");
+    while (script != 0 && head.size() == 0 && $fgets(line, script) != 0) begin
+      head = split_line(line);
+      line_number++;
+    end
+
+    power_reset = InitialReset;
+    if (head.size() == 2 && head[0] == "powerup" && parse_decimal(head[1], count)
+        && count != 0) begin
+      power_reset = 32'(count);
+      head        = {};
+    end
+
+    // Power-up reset
+    rst_ni = 1'b1;
+    #1 rst_ni = 1'b0;
+    repeat (power_reset) @(posedge clk);
+    rst_ni <= 1'b1;
+
     if (script == 0) begin
       kvr_tb_pkg::check_fail($sformatf("cannot open %s", script_path));
     end else begin
-      while ($fgets(
-          line, script
-      ) != 0) begin
+      if (head.size() != 0) run_command(head, line_number);
+      while ($fgets(line, script) != 0) begin
         tokens_t tokens;
         tokens = split_line(line);
         line_number++;

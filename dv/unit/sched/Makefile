@@ -24,10 +24,13 @@ RUNS := \
   128:perf_et:20:4:4:+wt_gap=0+fin_gap=0+frame_gap=0+host=0 \
   128:reset:21:2:3: \
   128:reset:22:0:4:+wt_gap=0+fin_gap=0+frame_gap=0 \
+  128:storage:23:2:3:+wt_gap=0+fin_gap=0+frame_gap=0+host=0 \
+  128:storage:24:4:1: \
   32:random:13:1:2: \
   32:errors:14:3:3: \
   32:et:15:0:1: \
-  32:share:16:4:4:
+  32:share:16:4:4: \
+  32:storage:25:1:2:+wt_gap=0+fin_gap=0+frame_gap=0+host=0
 
 # Builds named z<ZMax>, cases named <test>_s<seed>
 run_case = z$(word 1,$(1))/$(word 2,$(1))_s$(word 3,$(1))

@@ -411,6 +411,7 @@ module tb_kvr_sched;
     int fin_last_cycle;
     bit wt_started;
     bit freed;
+    bit repeat_read;
     int errors;
     int chk_count[MaxIter];
     int flip_count[MaxIter];
@@ -461,6 +462,7 @@ module tb_kvr_sched;
     f.fin_last_cycle = NoCycle;
     f.wt_started = 0;
     f.freed = 0;
+    f.repeat_read = 0;
     f.errors = 0;
     frames[n] = f;
     n_frames++;
@@ -638,6 +640,12 @@ module tb_kvr_sched;
       if (slot > 2) error("slot out of range");
       if (slot_busy[slot])
         error($sformatf("slot %0d handed over before its last write-back", slot));
+
+      // Per-layer storage shared with the layer before, or a repeated column
+      // read earlier in the frame, lets a layer start only with no slot busy
+      if ((exp.layer_seq >= MaxLayers || frames[fr].repeat_read)
+          && (slot_busy[0] || slot_busy[1] || slot_busy[2]))
+        error($sformatf("layer %0d started while a slot was busy", exp.layer_seq));
       uid = next_uid++;
       rec.frame = fr;
       rec.iter = iter;
@@ -683,6 +691,9 @@ module tb_kvr_sched;
       end
     end
     if (uid < 0) return;
+    for (int p = 0; p < exp.pos; p++) begin
+      if (layer_recs[uid].col[p] == exp.col) frames[fr].repeat_read = 1;
+    end
     layer_recs[uid].col[exp.pos] = exp.col;
     layer_recs[uid].shift[exp.pos] = exp.shift;
     layer_recs[uid].worder[exp.pos] = exp.worder;
@@ -1192,7 +1203,7 @@ module tb_kvr_sched;
   function automatic void inject_error(int code, int kind);
     int first_last = codes[code].base;
     while (!table_model[first_last].last) first_last++;
-    case (kind % 4)
+    case (kind)
       0: table_model[codes[code].base].col = codes[code].cols + $urandom_range(3, 0);
       1: begin
         if (codes[code].z < ZMax) table_model[codes[code].base].shift = codes[code].z;
@@ -1200,6 +1211,10 @@ module tb_kvr_sched;
       end
       2:
       table_model[codes[code].base].worder = (table_model[codes[code].base].worder + 1) % MaxDegree;
+      // More layers in the range than the descriptor's LAYERS
+      4: codes[code].layers = MaxLayers;
+      // Last entry of the first layer repeats its first column
+      5: table_model[first_last].col = table_model[codes[code].base].col;
       default: table_model[first_last].last = 1'b0;
     endcase
   endfunction
@@ -1356,6 +1371,17 @@ module tb_kvr_sched;
     for (int f = 0; f < 6; f++) plan_frame(f % 2, 3, f % 3 == 0, -1, 0);
   endfunction
 
+  // Short layers past MaxLayers and repeated columns in codes of one and two
+  // layers, each followed by a legal code
+  function automatic void scenario_storage();
+    plan_code(15, 8, 16, 2, 1, 0, 0, 4);
+    plan_code(13, 8, 16, 3, 1, 0, 0, 4);
+    plan_code(1, 6, 16, 6, 0, 1, 0, 5);
+    plan_code(2, 8, 16, 8, 0, 1, 0, 5);
+    plan_code(4, 8, 16, 4, 1, 0, 0, -1);
+    for (int f = 0; f < 12; f++) plan_frame(f % 5, 3 + f % 2, f % 3 == 2, -1, 0);
+  endfunction
+
   // 8 x 40 profile with 140 circulants at Z = 128, ten iterations, back to back
   function automatic void scenario_perf(bit et_en);
     plan_code(8, 40, ZMax >= 128 ? 128 : ZMax, 18, 1, 0, 1, -1);
@@ -1417,6 +1443,7 @@ module tb_kvr_sched;
       "errors":  scenario_random(1);
       "et":      scenario_et();
       "share":   scenario_share();
+      "storage": scenario_storage();
       "perf":    scenario_perf(0);
       "perf_et": scenario_perf(1);
       default: begin
