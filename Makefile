@@ -15,7 +15,7 @@ FRM_F   := $(ROOT)/rtl/kvr_frm_top.f
 
 # Kinvara-FRM lint builds as l<NumLanes>_m<LaneFrameWords>_d<DeskewDepth>
 FRM_LINT_BUILDS := l4_m1024_d128 l2_m256_d64 l8_m4096_d128
-FRM_UNITS       := lane deskew
+FRM_UNITS       := lane deskew deframe
 
 # Shipped builds: default (ZMax 128) and layout (ZMax 32)
 LINT_BUILDS := 128 32

@@ -105,7 +105,7 @@ module kvr_frm_deframe
 
   // Bit errors against the alignment pattern, counted in a tree that
   // saturates one above the tolerance
-  localparam int unsigned Saturate = AlignTolerance + 1;
+  localparam int unsigned Saturate = FrameAlignTolerance + 1;
 
   function automatic logic align_found(word_t word);
     logic [2:0] count[WordWidth];
@@ -117,7 +117,7 @@ module kvr_frm_deframe
         count[i] = (sum > 4'(Saturate)) ? 3'(Saturate) : sum[2:0];
       end
     end
-    return count[0] <= 3'(AlignTolerance);
+    return count[0] <= 3'(FrameAlignTolerance);
   endfunction
 
   // ===========================================================================
@@ -628,6 +628,25 @@ module kvr_frm_deframe
   default clocking @(posedge clk_i);
   endclocking
 
+  // Rising edges since reset, saturating at the longest span of a property.
+  // A property that spans n edges up to its last sample also requires n
+  // edges since reset there, so that no sample it takes is older than the
+  // reset, which a reset of one edge would otherwise allow.
+  localparam int unsigned MaxSpan   = Latency;
+  localparam int unsigned SpanWidth = $clog2(MaxSpan + 1);
+
+  typedef logic [SpanWidth-1:0] span_t;
+
+  span_t edges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges_q <= '0;
+    end else if (edges_q != span_t'(MaxSpan)) begin
+      edges_q <= edges_q + 1'b1;
+    end
+  end
+
   a_first_after_last :
   assert property (disable iff (!rst_ni) take && row_i.first && in_frame_q |-> row_q == LastRow);
 
@@ -635,7 +654,8 @@ module kvr_frm_deframe
   assert property (disable iff (!rst_ni) take && !row_i.first |-> row_q != LastRow);
 
   a_latency :
-  assert property (disable iff (!rst_ni) take |-> ##Latency stage_valid_q);
+  assert property (disable iff (!rst_ni) take ##Latency edges_q >= span_t'(Latency) |->
+      stage_valid_q);
 
   a_decided_before_data :
   assert property (disable iff (!rst_ni) stage_valid_q && stage_data_q |-> !decide_q);
@@ -653,7 +673,8 @@ module kvr_frm_deframe
   assert property (disable iff (!rst_ni) checking_q != '0 |-> decide_q || decided_q);
 
   a_decide_pulse :
-  assert property (disable iff (!rst_ni) frame_o.decide |=> !frame_o.decide);
+  assert property (disable iff (!rst_ni) frame_o.decide ##1 edges_q >= span_t'(1) |->
+      !frame_o.decide);
 
   a_quiet_disabled :
   assert property (disable iff (!rst_ni) !enable_q |-> event_o == '0 && !frame_o.decide

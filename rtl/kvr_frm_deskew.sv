@@ -85,6 +85,44 @@ module kvr_frm_deskew
   end
 
   // ===========================================================================
+  // Attempt start
+  // ===========================================================================
+
+  // Row of each lane's last word, saturating just above the skew limit. An
+  // attempt starts only when every lane is past the limit, where a legal
+  // skew leaves all lanes in one frame with the next row 0 still ahead.
+  ptr_t   [NumLanes-1:0] lane_row_q;
+  lanes_t                past_half;
+  logic                  attempt_q;
+  logic                  attempt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_row_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        if (!enable_i || !lock_i[lane].locked) begin
+          lane_row_q[lane] <= '0;
+        end else if (word_i[lane].valid) begin
+          if (word_i[lane].align) begin
+            lane_row_q[lane] <= '0;
+          end else if (!past_half[lane]) begin
+            lane_row_q[lane] <= lane_row_q[lane] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      past_half[lane] = lane_row_q[lane] > SkewLimit;
+    end
+  end
+
+  assign attempt = armed && (attempt_q || &past_half);
+
+  // ===========================================================================
   // Store pointers
   // ===========================================================================
 
@@ -118,7 +156,7 @@ module kvr_frm_deskew
   always_comb begin
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       word_valid[lane] = word_i[lane].valid;
-      write[lane]      = armed && word_valid[lane] && (started_q[lane] || word_i[lane].align);
+      write[lane]      = attempt && word_valid[lane] && (started_q[lane] || word_i[lane].align);
       full[lane]       = store_full(wr_ptr_q[lane], rd_ptr_q);
       over_limit[lane] = wr_ptr_q[lane] > SkewLimit;
       holds_two[lane]  = wr_ptr_q[lane] != rd_ptr_ahead;
@@ -156,6 +194,7 @@ module kvr_frm_deskew
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= '0;
+      attempt_q <= 1'b0;
       aligned_q <= 1'b0;
       wr_ptr_q  <= '0;
       rd_ptr_q  <= '0;
@@ -163,6 +202,7 @@ module kvr_frm_deskew
       read_q    <= 1'b0;
     end else begin
       started_q <= flush ? '0 : started_q | write;
+      attempt_q <= !flush && attempt;
       aligned_q <= !flush && (aligned_q || last_start);
       wr_ptr_q  <= wr_ptr_next;
       rd_ptr_q  <= rd_ptr_next;
@@ -286,6 +326,25 @@ module kvr_frm_deskew
     $error("kvr_frm_deskew: DeskewDepth must be a power of two from 8, L from 2 to 8");
   end
 
+  // Rising edges since reset, saturating at the longest span of a property.
+  // A property that spans n edges up to its last sample also requires n
+  // edges since reset there, so that no sample it takes is older than the
+  // reset, which a reset of one edge would otherwise allow.
+  localparam int unsigned MaxSpan   = Latency;
+  localparam int unsigned SpanWidth = $clog2(MaxSpan + 1);
+
+  typedef logic [SpanWidth-1:0] span_t;
+
+  span_t edges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges_q <= '0;
+    end else if (edges_q != span_t'(MaxSpan)) begin
+      edges_q <= edges_q + 1'b1;
+    end
+  end
+
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_checks
     AvailMatchesPointers :
     assert property (avail_q[lane] == (wr_ptr_q[lane] != rd_ptr_q))
@@ -310,23 +369,30 @@ module kvr_frm_deskew
   else $error("kvr_frm_deskew: store full before alignment");
 
   FullWriteLosesAlignment :
-  assert property (aligned_q && enable_i && |(write & full) |=> state_o.align_loss)
+  assert property (aligned_q && enable_i && |(write & full) ##1 edges_q >= span_t'(1) |->
+      state_o.align_loss)
   else $error("kvr_frm_deskew: write into a full store without a loss of alignment");
 
   FlagsEqualOrLoss :
-  assert property (read_q && enable_i && |row_flags && !(&row_flags) |=> state_o.align_loss)
+  assert property (read_q && enable_i && |row_flags && !(&row_flags) ##1 edges_q >= span_t'(1)
+      |-> state_o.align_loss)
   else $error("kvr_frm_deskew: row with unequal row 0 flags without a loss of alignment");
 
   SkewWithinLimit :
-  assert property ($rose(aligned_q) |-> $past(over_limit == '0))
+  assert property ($rose(aligned_q) && edges_q >= span_t'(1) |-> $past(over_limit == '0))
   else $error("kvr_frm_deskew: aligned with a skew above DeskewDepth/2");
 
   FirstRowAfterAlignment :
-  assert property ($rose(aligned_q) |-> read ##1 &row_flags)
+  assert property ($rose(aligned_q) && edges_q >= span_t'(1) |-> read)
+  else $error("kvr_frm_deskew: no read in the first aligned cycle");
+
+  FirstRowIsRowZero :
+  assert property ($rose(aligned_q) ##1 edges_q >= span_t'(2) |-> &row_flags)
   else $error("kvr_frm_deskew: first row after alignment is not row 0");
 
   LatestRowLatency :
-  assert property (last_start && !flush ##1 !flush [* Latency - 1] |=> row_o.valid && row_o.first)
+  assert property (last_start && !flush ##1 !flush [* Latency - 1] ##1
+      edges_q >= span_t'(Latency) |-> row_o.valid && row_o.first)
   else $error("kvr_frm_deskew: row 0 not out %0d cycles after the last lane's row 0", Latency);
 
   RowOnlyAligned :
@@ -338,7 +404,8 @@ module kvr_frm_deskew
   else $error("kvr_frm_deskew: skew error and loss of alignment together");
 
   LossEndsAlignment :
-  assert property (state_o.align_loss |-> !state_o.aligned && $past(aligned_q))
+  assert property (state_o.align_loss && edges_q >= span_t'(1) |->
+      !state_o.aligned && $past(aligned_q))
   else $error("kvr_frm_deskew: loss pulse without a loss of alignment");
 
   ControlKnown :

@@ -306,6 +306,25 @@ module kvr_frm_lane
     $error("kvr_frm_lane: LaneFrameWords %0d out of range", FrameWords);
   end
 
+  // Rising edges since reset, saturating at the longest span of a property.
+  // A property that spans n edges up to its last sample also requires n
+  // edges since reset there, so that no sample it takes is older than the
+  // reset, which a reset of one edge would otherwise allow.
+  localparam int unsigned MaxSpan   = Latency;
+  localparam int unsigned SpanWidth = $clog2(MaxSpan + 1);
+
+  typedef logic [SpanWidth-1:0] span_t;
+
+  span_t edges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges_q <= '0;
+    end else if (edges_q != span_t'(MaxSpan)) begin
+      edges_q <= edges_q + 1'b1;
+    end
+  end
+
   // Valid words delivered since the last row 0
   logic [   RowWidth:0] words_since_align_q;
   logic                 align_seen_q;
@@ -358,33 +377,33 @@ module kvr_frm_lane
   else $error("kvr_frm_lane: align flag %0b after %0d words", word_o.align, words_since_align_q);
 
   WordLatency :
-  assert property (word_o.valid |-> $past(take, Latency))
+  assert property (word_o.valid && edges_q >= span_t'(Latency) |-> $past(take, Latency))
   else $error("kvr_frm_lane: word without a taken input %0d cycles earlier", Latency);
 
   WordOffset :
-  assert property (word_o.valid |-> out_used_q == lane_q.offset)
+  assert property (word_o.valid && edges_q >= span_t'(Latency) |-> out_used_q == lane_q.offset)
   else $error("kvr_frm_lane: word realigned at offset %0d, lock at %0d", out_used_q,
               lane_q.offset);
 
   CheckOffset :
-  assert property (search_valid_q && frame_start && lane_q.state != LaneHunt |->
-      search_used_q == lane_q.offset)
+  assert property (search_valid_q && frame_start && lane_q.state != LaneHunt &&
+      edges_q >= span_t'(1) |-> search_used_q == lane_q.offset)
   else $error("kvr_frm_lane: pattern checked at offset %0d, lock at %0d", search_used_q,
               lane_q.offset);
 
   LossFromLocked :
-  assert property (lock_loss_o |->
+  assert property (lock_loss_o && edges_q >= span_t'(1) |->
       lane_q.state == LaneHunt && $past(lane_q.state == LaneLocked && enable_i))
   else $error("kvr_frm_lane: lock loss outside a LOCKED to HUNT change");
 
   LockedLeaves :
-  assert property (lane_q.state == LaneLocked && enable_i ##1 lane_q.state == LaneHunt |->
-      lock_loss_o)
+  assert property (lane_q.state == LaneLocked && enable_i ##1
+      lane_q.state == LaneHunt && edges_q >= span_t'(1) |-> lock_loss_o)
   else $error("kvr_frm_lane: lock left without a loss pulse");
 
   LockedFromVerify :
-  assert property (lane_q.state == LaneLocked && !$past(lane_q.state == LaneLocked) |->
-      $past(lane_q.state == LaneVerify))
+  assert property (lane_q.state == LaneLocked && edges_q >= span_t'(1) &&
+      !$past(lane_q.state == LaneLocked) |-> $past(lane_q.state == LaneVerify))
   else $error("kvr_frm_lane: LOCKED entered from HUNT");
 
   NumberOnlyLocked :
@@ -392,12 +411,12 @@ module kvr_frm_lane
   else $error("kvr_frm_lane: lane number kept outside LOCKED");
 
   OffsetHeld :
-  assert property (lane_q.state != LaneHunt && $past(lane_q.state != LaneHunt) |->
-      $stable(lane_q.offset))
+  assert property (lane_q.state != LaneHunt && edges_q >= span_t'(1) &&
+      $past(lane_q.state != LaneHunt) |-> $stable(lane_q.offset))
   else $error("kvr_frm_lane: offset changed during a lock");
 
   DisableClears :
-  assert property (!enable_i |=>
+  assert property (!enable_i ##1 edges_q >= span_t'(1) |->
       lane_q.state == LaneHunt && !word_o.valid && !lock_loss_o && !lane_q.number_valid)
   else $error("kvr_frm_lane: enable cleared without a soft reset");
 

@@ -57,6 +57,10 @@ package kvr_frm_pkg;
   // Errors tolerated in an expected alignment word
   localparam int unsigned AlignTolerance = 3;
 
+  // Errors tolerated in the alignment word of an aligned frame before it is
+  // dropped. A drop costs a frame at once, so this is wider than the lock's.
+  localparam int unsigned FrameAlignTolerance = 6;
+
   // Missing alignment words in a row that end a lock
   localparam int unsigned LockMisses = 4;
 

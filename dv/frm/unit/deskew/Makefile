@@ -22,7 +22,8 @@ BUILDS := l4_m1024_d128_macros l2_m256_d64 l8_m256_d64_macros l3_m32_d8_macros
 
 # Cases named <case>_s<seed>, each run in every build
 RUNS := orders_s1 skew_zero_s2 skew_limit_s3 skew_over_s4 gaps_s5 gaps_s6 \
-  lock_loss_s7 number_change_s8 flag_mismatch_s9 overflow_s10 enable_s11 reset_s12
+  lock_loss_s7 number_change_s8 flag_mismatch_s9 overflow_s10 enable_s11 reset_s12 \
+  straddle_s13 reset_edge_s14
 
 CASES := $(foreach build,$(BUILDS),$(addprefix $(build)/,$(RUNS)))
 
@@ -146,7 +147,8 @@ FAULTS := \
   'read_empty:s@(read ? holds_two\[lane\] : avail_q\[lane\])@avail_q[lane]@' \
   'row_drop:s@row_valid_q <= read_q && !flush@row_valid_q <= read_q@' \
   'retry:s@started_q <= flush ? .0 : started_q | write@started_q <= started_q | write@' \
-  'skew_capture:s@skew_q <= wr_ptr_q@skew_q <= wr_ptr_next@'
+  'skew_capture:s@skew_q <= wr_ptr_q@skew_q <= wr_ptr_next@' \
+  'attempt_start:s@assign attempt = armed \&\& (attempt_q || \&past_half);@assign attempt = armed;@'
 
 faults:
 	@missed=0; \

@@ -174,8 +174,12 @@ module tb_kvr_frm_deskew;
 
   // The model keeps every store as a queue and follows the deskew rules with
   // the unit's timing choices, which are these:
-  // - A lane writes from its next row 0, which may be in the first cycle in
-  //   which every lane qualifies.
+  // - Each lane keeps the row of its last word, counted from its row 0 and
+  //   from 0 while it is unlocked or the unit is disabled. An attempt starts
+  //   in the first qualifying cycle in which every lane's row, as it was
+  //   before the cycle, is above DeskewDepth/2, and it lasts until the stores
+  //   are emptied. Within it a lane writes from its next row 0, which may be
+  //   in the start cycle.
   // - The lane map is taken in the cycle of the first row 0 written.
   // - A skew error is taken as soon as a lane has written more than
   //   DeskewDepth/2 words while another has not written its row 0.
@@ -196,6 +200,8 @@ module tb_kvr_frm_deskew;
   } expect_t;
 
   bit          ref_aligned;
+  bit          ref_attempt;
+  int unsigned ref_row     [NumLanes];
   bit          ref_started [NumLanes];
   int unsigned ref_written [NumLanes];
   int unsigned ref_map     [NumLanes];
@@ -206,6 +212,7 @@ module tb_kvr_frm_deskew;
 
   function automatic void ref_empty();
     ref_aligned = 1'b0;
+    ref_attempt = 1'b0;
     ref_pending = 1'b0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       ref_started[lane] = 1'b0;
@@ -216,12 +223,14 @@ module tb_kvr_frm_deskew;
 
   function automatic void ref_reset();
     ref_empty();
+    for (int unsigned lane = 0; lane < NumLanes; lane++) ref_row[lane] = 0;
     expected = '{default: '0};
   endfunction
 
   function automatic void ref_step();
     bit      engaged;
     bit      qualified;
+    bit      attempt;
     bit      seen       [NumLanes];
     bit      writes     [NumLanes];
     bit      all_start;
@@ -255,13 +264,21 @@ module tb_kvr_frm_deskew;
       else seen[lock[lane].number] = 1'b1;
     end
 
+    // Attempt start
+    attempt = qualified;
+    if (!ref_attempt) begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        if (ref_row[lane] <= SkewLimit) attempt = 1'b0;
+      end
+    end
+
     // Events of the cycle
     all_start = !ref_aligned;
     over      = 1'b0;
     overflow  = 1'b0;
     reading   = ref_aligned;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      writes[lane] = qualified && word[lane].valid && (ref_started[lane] || word[lane].align);
+      writes[lane] = attempt && word[lane].valid && (ref_started[lane] || word[lane].align);
       if (!(ref_started[lane] || writes[lane])) all_start = 1'b0;
       if (ref_written[lane] > SkewLimit) over = 1'b1;
       if (writes[lane] && ref_store[lane].size() == Depth) overflow = 1'b1;
@@ -321,6 +338,14 @@ module tb_kvr_frm_deskew;
         end
       end
       if (all_start) ref_aligned = 1'b1;
+      ref_attempt = attempt;
+    end
+
+    // Rows of the lanes
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (!enable || !lock[lane].locked) ref_row[lane] = 0;
+      else if (word[lane].valid && word[lane].align) ref_row[lane] = 0;
+      else if (word[lane].valid && ref_row[lane] <= SkewLimit) ref_row[lane]++;
     end
     next.aligned = ref_aligned;
     expected     = next;
@@ -337,6 +362,7 @@ module tb_kvr_frm_deskew;
   // alignment is row 0, first marks exactly row 0, and the row leaves
   // RowLatency cycles after its latest word.
   bit              want_first;
+  longint unsigned first_pos;
   bit              have_last;
   longint unsigned last_pos;
   int unsigned     rows_out;
@@ -381,6 +407,7 @@ module tb_kvr_frm_deskew;
       check(row.first == (pos % FrameWords == 0), $sformatf(
             "first %b on row %0d", row.first, pos % FrameWords));
       if (want_first) begin
+        first_pos = pos;
         check(pos % FrameWords == 0, $sformatf("alignment starts at row %0d", pos % FrameWords));
         check(!have_last || pos > last_pos, $sformatf("position %0d repeats", pos));
         alignments++;
@@ -449,13 +476,15 @@ module tb_kvr_frm_deskew;
     DisturbMissingFlag,
     DisturbHold,
     DisturbDisable,
-    DisturbReset
+    DisturbReset,
+    DisturbResetEdge
   } disturb_e;
 
   // A case places one or more lines, each with a lane order and skews, and
   // expects each to align. It then disturbs the line, and every disturbance
   // but the enable and the reset must cost exactly one alignment.
   int unsigned lines;
+  bit          straddle;
   int unsigned skew_limit;
   bit          exact_skew;
   bit          never_aligns;
@@ -468,6 +497,7 @@ module tb_kvr_frm_deskew;
 
   function automatic bit plan_case(string name);
     lines          = 1;
+    straddle       = 1'b0;
     skew_limit     = SkewLimit;
     exact_skew     = 1'b1;
     never_aligns   = 1'b0;
@@ -483,6 +513,11 @@ module tb_kvr_frm_deskew;
         if (NumLanes > 4) lines = 8;
       end
       "skew_zero":  skew_limit = 0;
+      "straddle": begin
+        lines      = 8;
+        straddle   = 1'b1;
+        skew_limit = (SkewLimit < 40) ? SkewLimit : 40;
+      end
       "skew_limit": ;
       "skew_over": begin
         skew_limit   = SkewLimit + 1;
@@ -513,6 +548,10 @@ module tb_kvr_frm_deskew;
       end
       "enable":     disturbances.push_back(DisturbDisable);
       "reset":      disturbances.push_back(DisturbReset);
+      "reset_edge": begin
+        disturbances.push_back(DisturbResetEdge);
+        disturbances.push_back(DisturbResetEdge);
+      end
       default:      return 1'b0;
     endcase
     return 1'b1;
@@ -585,6 +624,36 @@ module tb_kvr_frm_deskew;
     place_lanes(produced + longint'($urandom_range(4 * FrameWords)) + 2 * FrameWords);
   endfunction
 
+  // One lane early by the skew limit of the case and the others together.
+  // The unit is enabled, so the lanes qualify, after the early lane's row 0
+  // and before the row 0 of the others. The first frame whose row 0 comes
+  // after the enable on every lane is returned.
+  task automatic place_straddled(output longint unsigned frame);
+    int unsigned early;
+    int unsigned lead;
+    early = $urandom_range(NumLanes - 1);
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      lane_stream[lane]   = order[lane];
+      lane_number[lane]   = order[lane];
+      lane_locked[lane]   = 1'b1;
+      lane_numbered[lane] = 1'b1;
+      lane_hold[lane]     = 0;
+      lane_unlock[lane]   = 0;
+      lane_renumber[lane] = 0;
+      lane_ahead[lane]    = 0;
+    end
+    lane_ahead[early] = skew_limit;
+    disable_hold      = 4 * FrameWords;
+    place_lanes(produced + longint'($urandom_range(FrameWords)) + 2 * FrameWords);
+
+    // Words of the early lane after its row 0 when the lanes qualify
+    lead = 1 + $urandom_range(skew_limit - 2);
+    run(2);
+    while (lane_pos[early] % FrameWords != lead) run(1);
+    frame        = lane_pos[early] / FrameWords + 1;
+    disable_hold = 0;
+  endtask
+
   // With no gaps the skew of a lane is its lead over the latest lane
   function automatic void check_skews(string label);
     int unsigned low;
@@ -627,6 +696,7 @@ module tb_kvr_frm_deskew;
       DisturbHold:        lane_hold[lane] = 2 * Depth;
       DisturbDisable:     disable_hold = 20;
       DisturbReset:       reset_hold = 3;
+      DisturbResetEdge:   reset_hold = 1;
       default:            ;
     endcase
   endfunction
@@ -636,7 +706,8 @@ module tb_kvr_frm_deskew;
   // ===========================================================================
 
   task automatic run_case();
-    bit          done;
+    bit              done;
+    longint unsigned frame;
     int unsigned rows_before;
     int unsigned events_before;
     int unsigned losses;
@@ -649,15 +720,30 @@ module tb_kvr_frm_deskew;
 
     // Each line is placed under a soft reset and must align cleanly
     for (int unsigned line = 0; line < lines; line++) begin
-      label        = $sformatf("order %p", order);
-      disable_hold = 4;
-      place_line();
-      run(4);
-      if (never_aligns) begin
+      label = $sformatf("order %p", order);
+      if (straddle) begin
+        place_straddled(frame);
+        run_until_aligned(FrameWords + SkewLimit + 4, done);
+        check(done, $sformatf("%s: straddled start not aligned within a frame", label));
+        check(skew_errors == 0, $sformatf("%s: straddled start, %0d skew errors", label,
+                                          skew_errors));
+        if (done) begin
+          check_skews(label);
+          run(RowLatency + 1);
+          check(first_pos == frame * FrameWords, $sformatf(
+                "%s: aligned at position %0d, want row 0 of frame %0d", label, first_pos, frame));
+        end
+      end else if (never_aligns) begin
+        disable_hold = 4;
+        place_line();
+        run(4);
         run(6 * FrameWords);
         check(aligned_cycles == 0 && rows_out == 0, "skew beyond the limit: aligned");
         check(skew_errors >= 4, $sformatf("skew beyond the limit: %0d skew errors", skew_errors));
       end else begin
+        disable_hold = 4;
+        place_line();
+        run(4);
         run_until_aligned(AlignLimit, done);
         check(done, $sformatf("%s: not aligned within %0d cycles", label, AlignLimit));
         if (done && exact_skew) check_skews(label);
@@ -675,8 +761,17 @@ module tb_kvr_frm_deskew;
     losses = align_losses;
     foreach (disturbances[index]) begin
       label = disturbances[index].name();
+
+      // A reset of one edge lands in the cycle after an alignment, inside
+      // the span of the properties that follow the first row out
+      if (disturbances[index] == DisturbResetEdge) begin
+        disable_hold = 4;
+        run(8);
+        run_until_aligned(AlignLimit, done);
+        check(done, $sformatf("%s: no alignment before the reset", label));
+      end
       disturb(disturbances[index]);
-      if (disturbances[index] != DisturbDisable && disturbances[index] != DisturbReset) losses++;
+      if (!(disturbances[index] inside {DisturbDisable, DisturbReset, DisturbResetEdge})) losses++;
       run(FrameWords + 2 * Depth);
       check(align_losses == losses, $sformatf("%s: %0d losses", label, align_losses));
       run_until_aligned(AlignLimit, done);
@@ -723,7 +818,7 @@ module tb_kvr_frm_deskew;
 
     rst_n        = 1'b0;
     enable       = 1'b1;
-    reset_hold   = 3;
+    reset_hold   = (name == "reset_edge") ? 0 : 3;
     disable_hold = 0;
     ref_reset();
 

@@ -522,11 +522,17 @@ def case_reset(stim, rng, frames):
     require(state_path(middle) == [VERIFY], f'reset verify: {state_path(middle)}')
     stim.idle(1, rst_n=0)
 
-    last = stim.records(stim.feed(line, resume + length + 3, gap_ratio=0.05))
+    # Reset of one edge while locked, with words on every cycle around it
+    again = line.start // WORD_BITS + 10 * length + 5
+    last = stim.records(stim.feed(line, resume + length + 3, again, gap_ratio=0.05))
     require(state_path(last) == [VERIFY, LOCKED], f'reset relock: {state_path(last)}')
-    for records in (first, middle, last):
+    stim.cycle(0, 1, 1, stim.junk())
+
+    final = stim.records(stim.feed(line, again + 1))
+    require(state_path(final) == [VERIFY, LOCKED], f'reset of one edge: {state_path(final)}')
+    for records in (first, middle, last, final):
         check_delivery(records, line)
-    return 'reset while locked and during VERIFY'
+    return 'reset of one edge from power-up, while locked and during VERIFY'
 
 
 # =============================================================================
@@ -565,7 +571,10 @@ def main():
     seed = zlib.crc32(args.case.encode()) ^ args.seed
     rng = np.random.default_rng(seed)
     stim = Stimulus(rng, args.frame_words)
-    stim.idle(3, rst_n=0, enable=0)
+
+    # The testbench holds the reset for the first edge, so the reset case
+    # adds none and starts from a reset of exactly one edge
+    stim.idle(0 if args.case == 'reset' else 3, rst_n=0, enable=0)
     stim.idle(2, enable=0)
     try:
         summary = globals()[f'case_{args.case}'](stim, rng, args.frames)
