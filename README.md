@@ -186,7 +186,10 @@ before placement, which gave -1,173 ps of setup slack in `make bps-synth` and
 runs on four threads by default (`CORES` in `syn/Makefile`), and the layout
 of the known issues ran on six (`make pnr CORES=6`). `make pnr` ends with a
 report of routed and unrouted nets, router DRC violations, worst and total
-negative setup and hold slack at the WC and BC corners, cells, macros and core area, and `make -C syn pnr-drc`
+negative setup and hold slack at the WC and BC corners, cells, macros and
+core area, and fails on any unrouted net, router DRC violation or negative
+setup or hold slack at either corner. The synthesis report of each block
+fails on negative setup slack. `make -C syn pnr-drc`
 counts the router's DRC markers by rule, nearest cell type and distance to a
 macro. `make -C syn pnr-clock BUILD=../build/pnr ZMAX=32 CLOCK_BLOCK=kvr_cnu`
 reports the block's clock tree after clock tree synthesis, with the buffer
@@ -199,9 +202,9 @@ The following table lists the targets and the make target that measured each.
 
 | Result                                                               | Target           | Measured                                            | Measured by                           |
 |----------------------------------------------------------------------|------------------|-----------------------------------------------------|---------------------------------------|
-| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations            | at most 1,800    | 1,510                                               | `make perf`                           |
+| Cycles per frame, 8 x 40 profile, Z = 128, ten iterations            | at most 1,800    | 1,510 mean, 1,510 worst                             | `make perf`                           |
 | Frame errors where floating point fails 5% of 4,000 frames           | at most 7.5%     | 5.90%                                               | `make accuracy`                       |
-| Standard cells per lane at ZMax 128, macros apart                    | at most 700      | 1,096 (missed)                                      | `make synth`                          |
+| Standard cells per lane at ZMax 128, macros apart                    | at most 700      | 1,111 (missed)                                      | `make synth`                          |
 | Worst setup slack at 320 MHz, ZMax 128, before placement             | at least 0       | +118 ps                                             | `make synth`                          |
 | Flat layout at ZMax 32: router DRC violations, every net routed      | 0                | 10,006, run stopped (missed)                        | `make pnr`                            |
 | Flat layout at ZMax 32: setup and hold slack, WC and BC              | at least 0       | not reached (missed)                                | `make pnr`                            |
@@ -211,42 +214,43 @@ The following table lists the targets and the make target that measured each.
 
 The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
 and the RTL fails 5.90% of them, counted from its output beats. The
-throughput figure is the mean of six intervals between the status beats of
-eight back-to-back frames, with the first interval left out and early
-termination off.
+throughput figures are the mean and the worst of six intervals between the
+status beats of eight back-to-back frames, with the first interval left out
+and early termination off, and `make perf` fails when any interval is above
+the target.
 
-The synthesis at ZMax 128 has 140,299 standard cells and 183 macros. The
+The synthesis at ZMax 128 has 142,259 standard cells and 183 macros. The
 hierarchical run of the same configuration splits the cells by unit as the
 following table shows. It keeps every unit boundary, so its total is higher
 than the flat figure.
 
 | Unit                       | Cells   | Per lane |
 |----------------------------|---------|----------|
-| kvr_cnu_lanes              | 117,230 |    915.9 |
-| kvr_cnu outside the lanes  |     990 |      7.7 |
-| kvr_rot                    |  14,490 |    113.2 |
-| kvr_csr                    |   3,857 |     30.1 |
-| kvr_ingest                 |   5,048 |     39.4 |
-| kvr_egress                 |   2,939 |     23.0 |
+| kvr_cnu_lanes              | 120,381 |    940.5 |
+| kvr_cnu outside the lanes  |     987 |      7.7 |
+| kvr_rot                    |  14,424 |    112.7 |
+| kvr_csr                    |   5,042 |     39.4 |
+| kvr_ingest                 |   5,046 |     39.4 |
+| kvr_egress                 |   2,880 |     22.5 |
 | kvr_sched                  |     464 |      3.6 |
-| kvr_sched_fetch            |     914 |      7.1 |
-| kvr_sched_issue            |   2,650 |     20.7 |
-| kvr_sched_wback            |     506 |      4.0 |
+| kvr_sched_fetch            |     952 |      7.4 |
+| kvr_sched_issue            |   2,701 |     21.1 |
+| kvr_sched_wback            |     505 |      3.9 |
 | kvr_sched_verdict          |     418 |      3.3 |
-| kvr_wram                   |   2,363 |     18.5 |
+| kvr_wram                   |   2,367 |     18.5 |
 | kvr_top own logic          |   1,397 |     10.9 |
-| Total, hierarchical        | 153,266 |   1197.4 |
-| Flat run                   | 140,299 |   1096.1 |
+| Total, hierarchical        | 157,564 |   1231.0 |
+| Flat run                   | 142,259 |   1111.4 |
 
 ## Known issues
 
 Every item below has a line and a reason. None is a known data corruption or
 hang.
 
-- Area is 1,096 standard cells per lane against 700 (`make synth`, ZMax 128).
+- Area is 1,111 standard cells per lane against 700 (`make synth`, ZMax 128).
   Three-way select levels in the rotator, clock-gated registers in the
   register block, ingest, egress and sequencer, and the write-order lists in
-  a register file brought it down from 1,206. The lanes hold 916 cells per
+  a register file brought it down from 1,206. The lanes hold 940 cells per
   lane (per-unit table of `make synth`), and the two weighting circuits of
   each lane are the largest part of them. Restricted-column arrays, a per-weight
   saturation limit and a plain multiplier were tried on copies of the lane,
@@ -258,8 +262,9 @@ hang.
   split against 51,983 just before it, while the netlists before technology
   mapping differ by three gates. Logic-neutral changes of the source (the
   order of two sections, the name of one wire) move the mapped figure by
-  several hundred cells, so the difference is taken as mapping noise. The
-  ZMax 128 figures of `make synth` are those of the RTL before the split.
+  several hundred cells, so the difference is taken as mapping noise. At
+  ZMax 128 the lanes, whose RTL is unchanged, went from 117,230 to 120,381
+  cells between two runs of `make synth` with changes elsewhere only.
 - A one-stage rotator fed straight from the APP memory, with the APP read
   moved two cycles later, was smaller only with each rotation level kept as
   its own module, because flat synthesis grows that network. It also changes
