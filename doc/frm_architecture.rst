@@ -108,26 +108,37 @@ misplace a row.
 5.2 Deskew
 ----------
 
-Every lane has a store of ``DeskewDepth`` words and the row-0 flag in one
-1R1W register-file macro behind the project's RAM wrapper. Once every lane is
-locked with distinct numbers below L, each lane starts writing at its next
-row 0. When the last lane's row 0 has been written, the skew of every lane is
-its write count, and a skew above the limit is counted and retried at the
-next row 0. Otherwise the stores are read together whenever every store holds
-a word, and a registered lane map puts the words in logical order. Every row
-that leaves must have the same row-0 flag on all lanes, or alignment is lost.
+Every lane has a store of ``DeskewDepth`` words and the row-0 flag in one 1R1W
+register-file macro behind the project's RAM wrapper. A small counter per lane
+holds the row of the lane's last word, saturating just above
+``DeskewDepth``/2. Once every lane is locked with distinct numbers below L, an
+attempt waits until every counter is above ``DeskewDepth``/2, and each lane
+then starts writing at its next row 0. A legal skew keeps the row 0 words of
+one frame within ``DeskewDepth``/2 words of each other, so at that point no
+lane can be at the row 0 of a frame that another lane has not begun, and the
+lanes of an attempt start in the same frame. The wait lasts at most
+``DeskewDepth`` + 1 words and always ends before the row 0 of the next frame,
+so an attempt aligns on the first frame whose row 0 words all arrive after the
+lanes are ready, and the wait adds no frame to the lock time. When the last
+lane's row 0 has been written, the skew of every lane is its write count, and
+a skew above the limit is counted and a new attempt made. Otherwise the stores
+are read together whenever every store holds a word, and a registered lane map
+puts the words in logical order. Every row that leaves must have the same
+row-0 flag on all lanes, or alignment is lost.
 
 5.3 Deframing
 -------------
 
 The deframer counts rows from the aligned row 0 and makes the checks of the
-interface specification: the alignment word on every lane at row 0, the
-BIP-8 per logical lane, the CRC of every lane's overhead and the frame
-counter. The mode decision needs the overhead of all lanes, so every row
-passes through a short delay line, and the frame's mode is known before its
-first data row leaves the delay line. The payload accumulator then marks each
-data row, and the payload rows, or every data row in the every-row setting,
-go to the egress unit with their marks.
+interface specification: the alignment word on every lane at row 0, the BIP-8
+per logical lane, the CRC of every lane's overhead and the frame counter. The
+alignment word is checked with a population count like the lane's, but with
+the wider tolerance of the frame check, because one errored word drops a whole
+frame while a lock needs four misses in a row. The mode decision needs the
+overhead of all lanes, so every row passes through a short delay line, and the
+frame's mode is known before its first data row leaves the delay line. The
+payload accumulator then marks each data row, and the payload rows, or every
+data row in the every-row setting, go to the egress unit with their marks.
 
 The table entries named by the overheads under evaluation are reported to
 the CSR as being checked, from the cycle in which they are compared until the
@@ -154,6 +165,14 @@ tied to its P by the ``ROWS`` and ``REQ_ROWS`` fields, so a rewritten entry
 can never be taken with a stale P. The protocol was model-checked before its
 RTL was written, as section 8 describes.
 
+The transmit half also guards against answers to older requests, because
+``REQ_ID`` has one bit. It keeps the answer of the last read overhead in six
+flops, and a request that starts while that answer names it ignores the
+answer until the far end sends a different one. After an enable with the
+last request unanswered, the timeout counter, idle between requests, counts
+the frames sent, and the first read after T frames marks the request
+answered.
+
 7. Memories
 ===========
 
@@ -177,7 +196,8 @@ Mode table      Eight 12-bit entries, flops in    Read by the transmitter,
 
 ``make model`` runs two Murphi models with rumur, outside CI. The first has
 both ends exchanging frames whose overhead is read or unreadable, with loss of
-alignment and host requests at both ends, at S = 2 and T = 3. The second runs
-the table write path against the receiver's checks and the transmitter's
-request read, cycle by cycle. What they cover and leave out is given in the
+alignment, a transmitter restart and host requests at both ends, at S = 2 and
+T = 3. The second runs the table write path against the receiver's checks,
+the transmitter's request read and its intake of answers, cycle by cycle,
+with TX_EN cleared and set. What they cover and leave out is given in the
 Kinvara-FRM Design Review.

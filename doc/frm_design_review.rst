@@ -22,12 +22,12 @@ FR-1   At a bit error ratio of 1e-2 an     High      The expected alignment word
        every errored pattern, and an                 agreeing good overheads.
        overhead that passes its CRC with
        errors changes the layout.
-FR-2   The far end restarts in             High      The alignment word is checked   ``far_reset``, ``far_toggle``
-       mid-traffic. The near lanes keep              on every lane at row 0, and a
-       the old position for four frames,             frame in which any lane misses
-       and marker, overhead and FEC rows             it is dropped, marked and
-       are delivered as client data with             counted.
-       no mark or count.
+FR-2   The far end restarts in             High      The alignment word is checked   ``far_reset``, ``far_toggle``,
+       mid-traffic. The near lanes keep              on every lane at row 0 with a   deframe unit testbench
+       the old position for four frames,             tolerance of 6 bits, and a
+       and marker, overhead and FEC rows             frame in which any lane misses
+       are delivered as client data with             it is dropped, marked and
+       no mark or count.                             counted.
 FR-3   A mode number was tied to its P     High      Every overhead carries P in     Protocol models,
        only by the request check. With               ``ROWS``, a mode is taken or    ``rewrite_unaligned``,
        the far receiver unaligned during             scheduled only when ``ROWS``    ``late_accept``,
@@ -56,32 +56,45 @@ FR-6   The throughput target named an      Low       The target names P = 1,020,
 ``make model`` runs two Murphi models with rumur, each under a limit of five
 minutes. The following table gives their sizes and results.
 
-===============  ================================================  =========  =======
-Model            Sizes                                             States     Time
-===============  ================================================  =========  =======
-``frm_switch``   Two ends, two modes, P of 1 or 2, S = 2, T = 3,   1,726,178  50 s
+===============  ================================================  ==========  =======
+Model            Sizes                                             States      Time
+===============  ================================================  ==========  =======
+``frm_switch``   Two ends, two modes, P of 1 or 2, S = 2, T = 3,   11,452,049  94 s
                  one frame in flight per direction
-``frm_table``    One end, two modes, compare in cycle 0, receive   46,248     20 s
+``frm_table``    One end, two modes, compare in cycle 0, receive   6,015,457   153 s
                  mode at the end of cycle 2, answer and schedule
-                 at the end of cycle 3
-===============  ================================================  =========  =======
+                 at the end of cycle 3, T = 1
+===============  ================================================  ==========  =======
 
 The message model checks that every frame decided with a mode is decided in
-the mode and with the P it was built with, that a countdown starts only on an
-accept that the far receiver made for the running request, that every
-request ends (a liveness property), and that nothing deadlocks. A message
-that a state does not expect fails an assertion. The pipeline model checks
-that an entry under comparison never changes before its decision has taken
-effect, and that the P held with every protected mode equals the table.
+the mode and with the P it was built with, that a countdown starts, or a
+request ends on a refuse, only on an answer that the far receiver made for the
+running request, that every request ends (a liveness property), and that
+nothing deadlocks. A message that a state does not expect fails an
+assertion. The pipeline model checks that an entry under comparison never
+changes before its decision has taken effect, and that the P held with every
+protected mode equals the table. It also runs this end's requests, TX_EN
+cleared and set, row 0 transfers and the reads of answers cycle by cycle,
+against a far end whose answer, once given, stays until it is replaced. The
+far end answers the running request once a frame of it has been sent, or an
+ended request whose frame is still on the line, and such a late answer is
+read here before the next row 0 (T = 1). The model checks that a request
+counts down or ends on a refuse only on an answer that the far end gave to
+it. To finish within the limit it allows three requests and one clearing of
+TX_EN, and overheads carry a far request only before both.
 
 The message model was cut down to finish within the limit. It allows at most
-one host table write after the start, three switch requests and one loss of
-alignment in all, one frame in flight per direction, and frames that arrive
-either read or with no good overhead. A frame with one good overhead that is
-not read is left out, because rules 1 and 4 cannot decide it in a wrong
-mode. The enables, reset, START_MODE, SWITCH_CFG, the frame counter, lanes,
-BIP and delivery are not modelled. With two frames in flight and unbounded
-writes the run did not end within five minutes.
+one host table write after the start, three switch requests, and either one
+loss of alignment or one restart of a transmitter in all, one frame in flight
+per direction, and frames that arrive either read or with no good overhead. A
+restart clears TX_EN, may leave it clear for any time and sets it in any
+loaded mode. Frames already on the line stay there, and the first frame after
+the restart costs the far receiver its alignment. A frame with one good
+overhead that is not read is left out, because rules 1 and 4 cannot decide it
+in a wrong mode. RX_EN, reset, SWITCH_CFG, the frame counter, lanes, BIP and
+delivery are not modelled. With two frames in flight and unbounded writes the
+run did not end within five minutes, and with both a loss and a restart it
+took seven minutes.
 
 3. Findings of the models
 =========================
@@ -100,7 +113,8 @@ CE-1   The countdown frames and the        High      Rule 3 does not apply while
 CE-2   A refused request is followed by a  High      A SWITCH write is refused       ``frm_switch`` with the rule,
        table load at the far end and a               until the last request has      ``refuse_timeout``
        late accept of it. The one-bit                been answered. Setting TX_EN
-       REQ_ID repeats two requests later,            marks it answered.
+       REQ_ID repeats two requests later,            answers it after a wait
+                                                     (CE-6).
        and the accept of the old request
        starts a countdown that the far
        end never checked.
@@ -115,12 +129,22 @@ CE-4   The specification let a write land  High      A write served in the cycle
 CE-5   Protection that ends in the cycle   Medium    Protection lasts up to and      ``frm_table``,
        in which the answer is computed               including the cycle in which    ``order_table_check``
        lets a write land with the accept.            the answer is registered.
+CE-6   A request made after TX_EN is set,  High      Setting TX_EN answers the last  ``frm_switch`` and
+       with the last request unanswered,             request only at the first read  ``frm_table`` with the rules,
+       takes an answer that the far end              after T frames, and T must      ``stale_accept_after_enable``,
+       gave to the request before the                cover the round trip. A         ``stale_refuse_after_enable``
+       last: one the far end still sends             request that starts while the
+       because it reads nothing, or one              answer last read names it
+       it gives to a frame of that                   ignores that answer until the
+       request still on the line. A stale            far end's answer changes.
+       accept starts a countdown on a P
+       the far end never checked, and a
+       stale refuse ends the request at
+       once.
 =====  ==================================  ========  ==============================  ==============================
 
 Setting ``HoldRule3`` or ``AnsweredOnly`` to false in ``frm_switch.m``
 reproduces CE-1 or CE-2, and the timing constants of ``frm_table.m``
-reproduce CE-3 to CE-5.
-
-The way out of CE-2 by TX_EN is not modelled. It can bring back the alias of
-CE-2 when the far end still holds the answer to the request before the last
-one, and it is listed as a known issue.
+reproduce CE-3 to CE-5. Setting ``EnableWait`` or ``StaleAnswer`` to false in
+either model reproduces CE-6, the first with an answer given to a frame still
+on the line and the second with an answer that the far end still sends.

@@ -253,15 +253,22 @@ known. Both read 0 after reset and after RX_EN is cleared.
 6.3 Deskew
 ----------
 
-The receiver aligns the lanes when every lane is locked and the lane numbers
-are distinct and below L. From that cycle, each lane writes its words into its
-own store of ``DeskewDepth`` words, starting with its next row 0. The skew of
-a lane is the number of words it has written before the last lane writes its
-row 0. In the cycle after a lane has written more than ``DeskewDepth``/2
-words while another lane has not written its row 0, the stores are emptied
-with any word of that cycle, SKEW_ERRORS increments and the receiver tries
-again from the next row 0 of every lane after that cycle. LANE_STATUS.SKEW then shows ``DeskewDepth``/2 + 1 for the
-lane that went over.
+The lanes qualify for alignment in every cycle in which every lane is locked
+and the lane numbers are distinct and below L. An attempt starts in the first
+cycle, from the one in which the lanes qualify, in which the last word that
+every lane passed on before that cycle is of a row above ``DeskewDepth``/2.
+From that cycle, each lane writes its words into its own store of
+``DeskewDepth`` words, starting with its next row 0, which can be the word of
+that cycle. A skew within the limit places the row 0 words of one frame on
+every lane within ``DeskewDepth``/2 words of each other, so the lanes of an
+attempt start in the same frame. The skew of a lane is the number of words it
+has written before the last lane writes its row 0. In the cycle after a lane
+has written more than ``DeskewDepth``/2 words while another lane has not
+written its row 0, the stores are emptied with any word of that cycle,
+SKEW_ERRORS increments and a new attempt starts by the same rule from the next
+cycle. LANE_STATUS.SKEW then shows ``DeskewDepth``/2 + 1 for the lanes that
+went over, and the words they had written for the others. When the lanes stop
+qualifying before alignment, the stores are emptied and nothing is counted.
 Otherwise the lanes are aligned (RX_STATE.ALIGNED). From then on, whenever
 every store holds a word, one word leaves each store in the same cycle and the
 row is passed on in the order of the lane numbers.
@@ -284,9 +291,15 @@ The receiver counts the rows of every aligned frame from its row 0 and makes
 the following checks. Logical lane n is the lane whose number is n.
 
 - Alignment word. At row 0, the word of every lane must differ from the
-  pattern in at most 3 bits. A frame in which any lane misses it is dropped:
+  pattern in at most 6 bits. A frame in which any lane misses it is dropped:
   none of its rows is delivered, DROPPED_FRAMES increments, STATUS.DROP_FRAME
-  is set, and the next delivered beat carries the loss mark.
+  is set, and the next delivered beat carries the loss mark. The tolerance is
+  wider than that of the lock (section 6.2), because one miss here costs a
+  frame while a lock ends only after four. When the far transmitter restarts
+  in mid-frame, the rows up to the next counted row 0 are delivered as rows
+  of the frame in progress, without a mark. The frames after it are dropped
+  by this check until the lanes lose lock, and delivery resumes after they
+  lock again.
 - BIP-8. At row 1 of frame F+1, the BIP and BIP_N fields of logical lane n
   are compared with the BIP-8 that the receiver computed over frame F of that
   lane. Either field differing increments BIP_ERRORS[n] once. The check runs
@@ -410,14 +423,36 @@ the transmit mode, or the last request has not been answered. A request is
 answered when a read overhead has carried ACK accept or refuse with ACK_ID
 equal to its REQ_ID since it started. Because REQ_ID has one bit, a new
 request could otherwise take a late answer to the request before the last
-one. TX_STATE.ANSWERED shows the condition. Setting TX_EN marks the last
-request as answered, which is the way out when the far end never read it. A
-refused write is answered with SLVERR, increments
-REFUSED_WRITES and sets STATUS.REFUSED.
+one. TX_STATE.ANSWERED shows the condition. A refused write is answered
+with SLVERR, increments REFUSED_WRITES and sets STATUS.REFUSED.
 
 An accepted write toggles REQ_ID and captures REQ_MODE = m and REQ_ROWS =
 entry m. From the next frame on, every frame carries REQ = 1 with these
 fields until the switch frame or the end of the request.
+
+When the far end never reads the last request, setting TX_EN is the way out.
+If the last request is unanswered when TX_EN is set, it counts as answered
+from the first overhead read after the row 0 of the T-th frame sent since the
+enable, where T is SWITCH_CFG.TIMEOUT in the cycle of the read. An overhead
+read in the cycle of that row 0 transfer does not count. Clearing TX_EN again
+before then starts the wait anew with the next enable, and an answer to the
+request read meanwhile answers it as usual. The wait lets every frame of the
+request before the last reach the far end and the far end's answer come back,
+so the host must set T to at least the round trip of the link: the answer to
+a frame must be read before the row 0 of the T-th frame after it is
+transferred. With a smaller T every request times out.
+
+The transmitter keeps the answer of the last read overhead (ACK, ACK_ID and
+ACK_MODE). Reset sets it to none, and neither enable clears it. An answer
+names a request when its ACK is accept or refuse and its ACK_ID and ACK_MODE
+equal the request's REQ_ID and REQ_MODE. When a request starts while the
+kept answer names it, that answer is stale, because the far end gave it to
+an older request with the same REQ_ID. The request then ignores every answer
+equal to the stale one in ACK, ACK_ID and ACK_MODE, for its countdown (section
+8.3) and its end (section 8.4), until a read overhead carries a different
+answer. That overhead and every later one are taken as usual. An answer that
+is ignored still makes the request answered. An overhead read in the cycle in
+which the SWITCH write is served is kept before the request starts.
 
 8.2 Answer
 ----------
@@ -438,9 +473,9 @@ are ignored, and with ACK = none, ACK_ID and ACK_MODE are ignored.
 8.3 Countdown and schedule
 --------------------------
 
-When a read overhead carries ACK = accept with ACK_ID and ACK_MODE equal to
-the REQ_ID and REQ_MODE of the running request, the countdown starts. The next
-S frames carry CD = S, S-1 down to 1, still with REQ = 1, where S is
+When a read overhead carries an accept that names the running request, and
+the request does not ignore it as stale (section 8.1), the countdown starts.
+The next S frames carry CD = S, S-1 down to 1, still with REQ = 1, where S is
 SWITCH_CFG.COUNTDOWN as it is when the countdown starts. The frame after the
 one with CD = 1 is the switch frame: it is the first in mode m, carries REQ =
 0 and CD = 0, increments TX_SWITCHES and sets STATUS.TX_SWITCH. A started
@@ -459,14 +494,14 @@ a loss of alignment.
 8.4 End of a request
 --------------------
 
-A read overhead with ACK = refuse, ACK_ID equal to REQ_ID and ACK_MODE equal
-to REQ_MODE ends the running request. So does the timeout: when T frames
-(SWITCH_CFG.TIMEOUT) have been sent with REQ = 1 and no accept has been taken
-before the row 0 of the next frame is transferred, that frame carries REQ =
-0. Either way
-FAILED_SWITCHES increments, STATUS.SWITCH_FAIL is set and the transmit mode
-is unchanged. An accept for the request that arrives after its end is
-ignored, and the next request carries the other REQ_ID.
+A read overhead with a refuse that names the running request ends it,
+unless the request ignores it as stale (section 8.1). So does the timeout:
+when T frames (SWITCH_CFG.TIMEOUT) have been sent with REQ = 1 and no accept
+has been taken before the row 0 of the next frame is transferred, that frame
+carries REQ = 0. Either way FAILED_SWITCHES increments, STATUS.SWITCH_FAIL is
+set and the transmit mode is unchanged. An accept for the request that
+arrives after its end is ignored, and the next request carries the other
+REQ_ID.
 
 8.5 Mode table protection
 -------------------------
@@ -610,8 +645,8 @@ MODE_TABLE[m]   Entry m is protected (section 8.5), or the value is above D
 ==============  =============================================================
 
 A write to START_MODE while TX_EN is 1 takes effect at the next enable. A
-write of SWITCH_CFG takes effect for the next countdown and the next timeout
-check.
+write of SWITCH_CFG takes effect for the next countdown, the next timeout
+check and the next read that may end the wait after an enable (section 8.1).
 
 9.4 Counters
 ------------
@@ -642,8 +677,8 @@ The write strobes are ignored, so every write writes all 32 bits.
 =============
 
 The STATUS bits are sticky and are cleared by writing 1. ``irq_o`` is 1 while
-any STATUS bit and its IRQ_ENABLE bit are both 1. It follows a change of
-STATUS or IRQ_ENABLE in the cycle after the change.
+any STATUS bit and its IRQ_ENABLE bit are both 1. It changes one cycle after
+the first cycle in which a read returns the changed STATUS or IRQ_ENABLE.
 
 11. Enables and reset
 =====================
@@ -703,6 +738,13 @@ Switch state     SWITCH write served in the       The request starts with the
                  cycle of a row 0 transfer        next frame
 Switch state     SWITCH write during a request    Refused
                  or countdown
+Switch state     SWITCH write served in the       The answer of the overhead
+                 cycle in which an overhead is    is kept first, and the
+                 read                             request cannot take it
+                                                  (section 8.1)
+Switch state     Overhead read in the cycle of    The read does not end the
+                 the row 0 transfer that ends     wait (section 8.1)
+                 the wait after TX_EN is set
 STATUS           Event and write of 1 to the      The set wins and the bit
                  same bit in one cycle            stays 1
 Counter          Read during an increment         Order free

@@ -51,7 +51,8 @@ The following table gives the builds, named l<L>_m<M>_d<DeskewDepth>.
 Build              Use
 =================  ==============================================
 ``l4_m256_d64``    Most cases, because frames are short
-``l4_m1024_d128``  The default build: one case, and the perf runs
+``l4_m1024_d128``  The default build: the cases that need its longer frame
+                   or deeper stores, and the perf runs
 ``l2_m256_d64``    ``make frm-params``
 ``l8_m256_d64``    ``make frm-params``
 ``l4_m4096_d128``  ``make frm-params``
@@ -76,7 +77,7 @@ Case                   Stimulus and checks
 ``gaps``               15% gaps per lane and an idling line.
 ``line_errors``        Bit error ratio of 1e-2 on every lane for 1,000 frames:
                        no lock, alignment or frame lost (FR-1).
-``alignment_errors``   An alignment word with 3 and one with 4 bit errors, and
+``alignment_errors``   An alignment word with 6 and one with 7 bit errors, and
                        an overhead forged on one lane with a good CRC (FR-1).
 ``fec_overwrite``      Every FEC row overwritten with random data: no BIP
                        error (FR-5).
@@ -101,6 +102,46 @@ Case                   Stimulus and checks
                        end with a bad CRC on every lane: the switch frame is
                        dropped, never decided in the old mode (CE-1).
 =====================  ========================================================
+
+The following table lists the cases of ``make frm-test`` that run in the
+default build.
+
+=============================  ================================================
+Case                           Stimulus and checks
+=============================  ================================================
+``link_basic``                 As above, at M = 1,024.
+``line_error_rate``            Four runs (``+line_seed`` 1 to 4), one end
+                               looped back at P = 900, lanes skewed by up to
+                               30 words at random bit offsets, a bit error
+                               ratio of 1e-2 on every lane for 1,000 frames:
+                               no lock, alignment or frame lost and no mode
+                               mismatch.
+``startup_skew``               The far lanes skewed by 40 words with one lane
+                               early. RX_EN is set at every phase from 4 words
+                               before the early lane's row 0 to 6 words after
+                               the others' row 0, with RX_EN cleared between
+                               phases: no skew error, and the first beat
+                               within 5 frame periods of the enable.
+``reset_one_edge``             Resets of exactly one rising edge from
+                               power-up and in mid-traffic, each edge 0 to 7
+                               cycles after the far end's row 0 words, with
+                               the receiver locked and with it still hunting.
+                               An access is presented from every release.
+``stale_accept_after_enable``  The far end keeps a late accept of a
+                               timed-out request and reads nothing more.
+                               After TX_EN is set again a new request waits
+                               for the T-th frame of the enable, and a
+                               request with the old REQ_ID and mode ignores
+                               the kept accept: no frame with CD, no switch,
+                               a timeout, and the far end delivers every beat
+                               once it reads again (CE-2).
+``stale_refuse_after_enable``  The same with a kept refuse: the request ends
+                               by its timeout, not at once (CE-2).
+``accept_before_timeout``      An accept read after the row 0 of the T-th
+                               request frame and before the row 0 of the
+                               next: the request is still running, and the
+                               countdown starts and the switch follows.
+=============================  ================================================
 
 The following table lists the same-cycle order cases. Each sweeps a timed
 access across the event, one access per frame, and accepts both outcomes
@@ -138,8 +179,9 @@ Target        Measured by
 ============  =================================================================
 Rate          ``make frm-perf``: P = 1,020, 765 and 127 at L = 4, M = 1,024
 Latency       ``make frm-perf``
-Lock          ``offsets``, ``lane_order``, ``max_skew`` and ``gaps``
-Line errors   ``line_errors``
+Lock          ``offsets``, ``lane_order``, ``max_skew``, ``gaps`` and
+              ``startup_skew``
+Line errors   ``line_errors`` and the four runs of ``line_error_rate``
 Switching     ``switch_many``
 Cells         ``make frm-synth``
 Timing        ``make frm-synth``

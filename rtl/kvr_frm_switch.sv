@@ -62,6 +62,7 @@ module kvr_frm_switch
   logic            [   RowsWidth-1:0] req_rows_q;
   logic            [     CdWidth-1:0] cd_q;
   logic            [TimeoutWidth-1:0] sent_q;
+  logic                               timeout_due;
   logic                               timeout_now;
   logic                               switch_next;
   logic                               answer_match;
@@ -70,40 +71,41 @@ module kvr_frm_switch
   logic                               tx_failed;
   logic                               tx_switched;
   logic                               answered_q;
+  logic                               waiting_q;
+  kvr_frm_ack_e                       kept_ack_q;
+  logic                               kept_id_q;
+  mode_t                              kept_mode_q;
+  logic                               stale_q;
+  logic                               stale_same;
 
-  // The request ends as its T-th frame starts, and an answer read from then
-  // on is too late
-  assign timeout_now = (state_q == SwitchRequest) && frame_start
-      && (sent_q + 1'b1 >= ctrl_i.timeout);
+  // After T request frames the request ends as the next frame starts, and
+  // that frame already carries REQ 0. An answer read in its row 0 cycle is
+  // too late.
+  assign timeout_due = (state_q == SwitchRequest) && (sent_q >= ctrl_i.timeout);
+  assign timeout_now = timeout_due && frame_start;
   assign switch_next = (state_q == SwitchCountdown) && (cd_q == '0);
 
   assign answer_match = frame_read && (overhead.ack_id == req_id_q)
-      && (overhead.ack_mode == req_mode_q);
+      && (overhead.ack_mode == req_mode_q) && !(stale_q && stale_same);
   assign accept_taken = (state_q == SwitchRequest) && answer_match
       && (overhead.ack == AckAccept) && !timeout_now;
   assign refuse_taken = (state_q == SwitchRequest) && answer_match
       && (overhead.ack == AckRefuse) && !timeout_now;
+  assign tx_failed    = ctrl_i.tx_enable && (timeout_now || refuse_taken);
+  assign tx_switched  = ctrl_i.tx_enable && frame_start && switch_next;
 
-  assign tx_failed   = ctrl_i.tx_enable && (timeout_now || refuse_taken);
-
-  // The one-bit REQ_ID repeats every second request, so a new request waits
-  // until the last one has an answer. A late answer to the request before it
-  // can then no longer be on its way. Enabling the transmitter clears the
-  // wait, for a far end that never read the last request.
+  // Answer of the last read overhead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answered_q <= 1'b1;
-    end else if (!ctrl_i.tx_enable) begin
-      answered_q <= 1'b1;
-    end else if (cmd_i.start) begin
-      answered_q <= 1'b0;
-    end else if (frame_read && overhead.ack_id == req_id_q
-                 && (overhead.ack == AckAccept || overhead.ack == AckRefuse)) begin
-      answered_q <= 1'b1;
+      kept_ack_q  <= AckNone;
+      kept_id_q   <= 1'b0;
+      kept_mode_q <= '0;
+    end else if (frame_read) begin
+      kept_ack_q  <= overhead.ack;
+      kept_id_q   <= overhead.ack_id;
+      kept_mode_q <= overhead.ack_mode;
     end
   end
-
-  assign tx_switched = ctrl_i.tx_enable && frame_start && switch_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,6 +130,8 @@ module kvr_frm_switch
             req_mode_q <= cmd_i.mode;
             req_rows_q <= cmd_i.rows;
             sent_q     <= '0;
+          end else if (waiting_q && frame_start && (sent_q < ctrl_i.timeout)) begin
+            sent_q <= sent_q + 1'b1;
           end
         end
         SwitchRequest: begin
@@ -157,6 +161,61 @@ module kvr_frm_switch
         end
         default: state_q <= SwitchIdle;
       endcase
+    end
+  end
+
+  // ===========================================================================
+  // Answered state and stale answers
+  // ===========================================================================
+
+  // The one-bit REQ_ID repeats every second request, so a new request waits
+  // until the last one has an answer. After an enable with the last request
+  // unanswered, the wait ends at the first read after T frames, when the
+  // frames of the request before it can no longer be on the line.
+  logic wait_done;
+
+  assign wait_done = waiting_q && frame_read && (sent_q >= ctrl_i.timeout);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answered_q <= 1'b1;
+      waiting_q  <= 1'b0;
+    end else if (cmd_i.start) begin
+      answered_q <= 1'b0;
+    end else if (wait_done || (frame_read && overhead.ack_id == req_id_q
+                 && (overhead.ack == AckAccept || overhead.ack == AckRefuse))) begin
+      answered_q <= 1'b1;
+      waiting_q  <= 1'b0;
+    end else if (!ctrl_i.tx_enable && !answered_q) begin
+      waiting_q <= 1'b1;
+    end
+  end
+
+  // A kept answer that names a new request was given to an older request
+  // with the same REQ_ID. The request ignores it until the far end's answer
+  // changes. A read in the start cycle is kept first.
+  logic         start_stale;
+  kvr_frm_ack_e start_ack;
+  logic         start_id;
+  mode_t        start_mode;
+
+  assign start_ack   = frame_read ? overhead.ack : kept_ack_q;
+  assign start_id    = frame_read ? overhead.ack_id : kept_id_q;
+  assign start_mode  = frame_read ? overhead.ack_mode : kept_mode_q;
+  assign start_stale = (start_ack != AckNone) && (start_id != req_id_q)
+      && (start_mode == cmd_i.mode);
+  assign stale_same  = (overhead.ack == kept_ack_q) && (overhead.ack_id == kept_id_q)
+      && (overhead.ack_mode == kept_mode_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+    end else if (!ctrl_i.tx_enable) begin
+      stale_q <= 1'b0;
+    end else if (cmd_i.start) begin
+      stale_q <= start_stale;
+    end else if (frame_read && !stale_same) begin
+      stale_q <= 1'b0;
     end
   end
 
@@ -270,7 +329,7 @@ module kvr_frm_switch
       fields_o.mode = ctrl_i.start_mode;
     end else if (switch_next) begin
       fields_o.mode = req_mode_q;
-    end else if (state_q != SwitchIdle) begin
+    end else if (state_q != SwitchIdle && !timeout_due) begin
       fields_o.req      = 1'b1;
       fields_o.req_mode = req_mode_q;
       fields_o.req_rows = req_rows_q;
@@ -359,6 +418,13 @@ module kvr_frm_switch
   assert property (disable iff (!rst_ni) ctrl_i.tx_enable && state_q == SwitchCountdown
       && !switch_next |=> state_q == SwitchCountdown
       && cd_q == $past(cd_q) - CdWidth'($past(frame_start)));
+
+  a_stale_names_request :
+  assert property (disable iff (!rst_ni) stale_q && state_q == SwitchRequest
+      |-> kept_ack_q != AckNone && kept_id_q == req_id_q && kept_mode_q == req_mode_q);
+
+  a_wait_unanswered :
+  assert property (disable iff (!rst_ni) waiting_q |-> !answered_q);
 
   a_switch_frame :
   assert property (disable iff (!rst_ni) tx_switched |-> !fields_o.req && fields_o.cd == '0

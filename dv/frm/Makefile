@@ -9,7 +9,7 @@ PYTHON     ?= python3
 JOBS       ?= 4
 BUILD_JOBS ?= 2
 SEED       ?= 1
-TIMEOUT    ?= 600
+TIMEOUT    ?= 1200
 
 RTL_F      := $(ROOT)/rtl/kvr_frm_top.f
 CHECK      := $(PYTHON) $(FRM)/model/kvr_frm_check.py
@@ -30,7 +30,12 @@ CASES      := link_basic loopback max_skew skew_beyond gaps alignment_errors fec
               rewrite_unaligned countdown_unread all_rows underrun_overflow reset_mid enables_mid line_errors \
               switch_many order_table_check order_switch_boundary order_status_clear \
               order_counter_clear order_enable_transfer order_read_write irq_level access_after_reset
-TEST_RUNS  := $(foreach c,$(CASES),$(MAIN)~$(c)) $(OFFSETS) $(ORDERS) $(DEFAULT)~link_basic
+# Cases that need the default frame: P up to 900, skews up to 40 words
+LONG_CASES := stale_accept_after_enable stale_refuse_after_enable accept_before_timeout \
+              startup_skew reset_one_edge
+RATE_RUNS  := $(foreach s,1 2 3 4,$(DEFAULT)~line_error_rate~line_seed~$(s))
+TEST_RUNS  := $(foreach c,$(CASES),$(MAIN)~$(c)) $(OFFSETS) $(ORDERS) $(DEFAULT)~link_basic \
+              $(foreach c,$(LONG_CASES),$(DEFAULT)~$(c)) $(RATE_RUNS)
 PARAM_RUNS := $(foreach b,$(PARAMS),$(b)~link_basic $(b)~switch_basic)
 PERF_RUNS  := $(foreach p,1020 765 127,$(DEFAULT)~perf~rows~$(p))
 

@@ -15,14 +15,21 @@ const
   Writes    : 1;
   Losses    : 1;
   Requests  : 3;
+  Enables   : 1;
 
-  -- Setting these false gives the specification as written, which fails. The
-  -- first keeps rule 3 from deciding a frame while an accept is held and no
-  -- schedule exists. The second refuses a request until an answer to the
-  -- previous one has been read, so no answer of an older request with the
-  -- same REQ_ID is left on the line.
+  -- Setting one of these false brings back a failing case. The first keeps
+  -- rule 3 from deciding a frame while an accept is held and no schedule
+  -- exists. The second refuses a request until an answer to the previous one
+  -- has been read, so no answer of an older request with the same REQ_ID is
+  -- left on the line. The last two close the way out by TX_EN: the last
+  -- request counts as answered only at the first read after T frames from
+  -- the enable, and a request ignores the kept answer that names it until
+  -- the far end's answer changes. With both false, setting TX_EN answers the
+  -- last request at once.
   HoldRule3    : true;
   AnsweredOnly : true;
+  EnableWait   : true;
+  StaleAnswer  : true;
 
 -- =============================================================================
 -- Types
@@ -50,6 +57,7 @@ type
     -- ghost
     live_req  : boolean;
     live_ack  : boolean;
+    restart   : boolean;
   end;
 
   Channel : record
@@ -58,14 +66,22 @@ type
   end;
 
   Transmitter : record
-    mode     : Mode;
-    state    : TxState;
-    req_id   : boolean;
-    req_mode : Mode;
-    req_rows : Rows;
-    sent     : 0 .. Timeout;
-    cd       : 1 .. Countdown;
-    answered : boolean;
+    enabled   : boolean;
+    restarted : boolean;
+    mode      : Mode;
+    state     : TxState;
+    req_id    : boolean;
+    req_mode  : Mode;
+    req_rows  : Rows;
+    sent      : 0 .. Timeout;
+    cd        : 1 .. Countdown;
+    answered  : boolean;
+    waiting   : boolean;
+    since     : 0 .. Timeout;
+    kept      : Ack;
+    kept_id   : boolean;
+    kept_mode : Mode;
+    stale     : boolean;
   end;
 
   Receiver : record
@@ -94,6 +110,7 @@ var
   writes_left   : 0 .. Writes;
   losses_left   : 0 .. Losses;
   requests_left : 0 .. Requests;
+  enables_left  : 0 .. Enables;
 
 -- =============================================================================
 -- Helpers
@@ -109,7 +126,7 @@ end;
 
 function protected(s : Side; m : Mode) : boolean;
 begin
-  return tx[s].mode = m
+  return (tx[s].enabled & tx[s].mode = m)
        | (tx[s].state != TxIdle & tx[s].req_mode = m)
        | (rx[s].known & rx[s].mode = m)
        | (rx[s].sched & rx[s].sched_mode = m)
@@ -141,10 +158,25 @@ end;
 procedure end_request(s : Side);
 begin
   tx[s].state := TxIdle;
+  tx[s].stale := false;
   undefine tx[s].req_mode;
   undefine tx[s].req_rows;
   undefine tx[s].sent;
   undefine tx[s].cd;
+end;
+
+-- The kept answer names a request of this REQ_ID and mode
+function kept_names(s : Side; id : boolean; m : Mode) : boolean;
+begin
+  return tx[s].kept != AckNone & tx[s].kept_id = id & tx[s].kept_mode = m;
+end;
+
+function same_answer(s : Side; f : Frame) : boolean;
+begin
+  if f.ack != tx[s].kept then
+    return false;
+  endif;
+  return f.ack = AckNone | (f.ack_id = tx[s].kept_id & f.ack_mode = tx[s].kept_mode);
 end;
 
 procedure release(s : Side);
@@ -164,6 +196,14 @@ end;
 -- Transmitter
 -- =============================================================================
 
+-- A frame period ends when every enabled end has sent its frame
+procedure close_period();
+begin
+  if forall t : Side do period_sent[t] | !tx[t].enabled endforall then
+    for t : Side do period_sent[t] := false; endfor;
+  endif;
+end;
+
 procedure send(s : Side);
 var f : Frame;
 begin
@@ -173,6 +213,11 @@ begin
   f.rows     := table[s][tx[s].mode];
   f.req      := tx[s].state != TxIdle;
   f.cd       := 0;
+  f.restart  := tx[s].restarted;
+  tx[s].restarted := false;
+  if tx[s].waiting & tx[s].since < Timeout then
+    tx[s].since := tx[s].since + 1;
+  endif;
   if f.req then
     f.req_id   := tx[s].req_id;
     f.req_mode := tx[s].req_mode;
@@ -205,21 +250,56 @@ begin
 
   push(s, f);
   period_sent[s] := true;
-  if forall t : Side do period_sent[t] endforall then
-    for t : Side do period_sent[t] := false; endfor;
-  endif;
+  close_period();
+end;
+
+procedure answered(s : Side);
+begin
+  tx[s].answered := true;
+  tx[s].waiting := false;
+  undefine tx[s].since;
 end;
 
 -- Answer fields of a read frame, taken by the local transmitter
 procedure take_answer(s : Side; f : Frame);
+var ignore : boolean;
 begin
+  -- a stale answer is ignored until the far end's answer changes
+  ignore := false;
+  if tx[s].stale then
+    if same_answer(s, f) then
+      ignore := true;
+    else
+      tx[s].stale := false;
+    endif;
+  endif;
+  tx[s].kept := f.ack;
+  if f.ack = AckNone then
+    undefine tx[s].kept_id;
+    undefine tx[s].kept_mode;
+  else
+    tx[s].kept_id := f.ack_id;
+    tx[s].kept_mode := f.ack_mode;
+  endif;
+
+  -- way out: the first read after T frames from the enable
+  if tx[s].waiting then
+    if tx[s].since = Timeout then
+      answered(s);
+    endif;
+  endif;
+
   if f.ack = AckNone | f.ack_id != tx[s].req_id then
     return;
   endif;
-  tx[s].answered := true;
+  answered(s);
+  if ignore then
+    return;
+  endif;
 
   if tx[s].state = TxRequest & f.ack_mode = tx[s].req_mode then
     if f.ack = AckRefuse then
+      assert f.live_ack "request ended on a refuse of an earlier request";
       end_request(s);
     else
       assert f.live_ack "countdown started on an accept of an earlier request";
@@ -347,6 +427,16 @@ begin
   endif;
 end;
 
+-- The first frame after an enable starts at another row 0, so the far
+-- receiver loses alignment on it
+procedure lose_alignment(s : Side);
+begin
+  rx[s].aligned := false;
+  rx[s].known := false;
+  undefine rx[s].mode;
+  cancel_schedule(s);
+end;
+
 -- =============================================================================
 -- Start
 -- =============================================================================
@@ -360,6 +450,7 @@ begin
   writes_left := Writes;
   losses_left := Losses;
   requests_left := Requests;
+  enables_left := Enables;
   one := true;
   for s : Side do
     period_sent[s] := false;
@@ -367,9 +458,14 @@ begin
     table[s][1] := (one ? first : second);
     one := false;
 
+    tx[s].enabled := true;
+    tx[s].restarted := false;
     tx[s].mode := 0;
     tx[s].req_id := false;
-    tx[s].answered := true;
+    answered(s);
+    tx[s].kept := AckNone;
+    undefine tx[s].kept_id;
+    undefine tx[s].kept_mode;
     end_request(s);
 
     rx[s].aligned := false;
@@ -392,7 +488,7 @@ endruleset;
 -- Both ends run at one frame rate, so each sends one frame per frame period
 ruleset s : Side do
   rule "send frame"
-    link[s].count < Depth & !period_sent[s]
+    tx[s].enabled & link[s].count < Depth & !period_sent[s]
   ==>
     send(s);
   endrule;
@@ -406,7 +502,11 @@ ruleset s : Side; arrival : Arrival do
   begin
     f := link[peer(s)].slot[0];
     pop(peer(s));
-    receive(s, f, arrival);
+    if f.restart then
+      lose_alignment(s);
+    else
+      receive(s, f, arrival);
+    endif;
   endrule;
 endruleset;
 
@@ -423,14 +523,13 @@ ruleset s : Side do
     rx[s].aligned := true;
   endrule;
 
+  -- A run takes its loss of alignment or its TX_EN restart, not both, to
+  -- stay within the time limit. A restart costs the far end its alignment.
   rule "lose alignment"
-    rx[s].aligned & losses_left > 0
+    rx[s].aligned & losses_left > 0 & enables_left = Enables
   ==>
     losses_left := losses_left - 1;
-    rx[s].aligned := false;
-    rx[s].known := false;
-    undefine rx[s].mode;
-    cancel_schedule(s);
+    lose_alignment(s);
   endrule;
 endruleset;
 
@@ -440,8 +539,8 @@ endruleset;
 
 ruleset s : Side; m : Mode do
   rule "switch request"
-    requests_left > 0 & tx[s].state = TxIdle & table[s][m] != 0 & m != tx[s].mode
-    & (!AnsweredOnly | tx[s].answered)
+    requests_left > 0 & tx[s].enabled & tx[s].state = TxIdle & table[s][m] != 0
+    & m != tx[s].mode & (!AnsweredOnly | tx[s].answered)
   ==>
     requests_left := requests_left - 1;
     tx[s].state := TxRequest;
@@ -450,6 +549,7 @@ ruleset s : Side; m : Mode do
     tx[s].req_rows := table[s][m];
     tx[s].sent := 0;
     tx[s].answered := false;
+    tx[s].stale := StaleAnswer & kept_names(s, tx[s].req_id, m);
 
     -- ghost: older frames and answers no longer belong to the running request
     if rx[peer(s)].ack != AckNone then
@@ -463,6 +563,42 @@ ruleset s : Side; m : Mode do
         link[peer(s)].slot[i].live_ack := false;
       endif;
     endfor;
+  endrule;
+endruleset;
+
+-- Clearing TX_EN ends a request or countdown with no event. Frames already
+-- on the line stay there.
+ruleset s : Side do
+  rule "clear TX_EN"
+    tx[s].enabled & enables_left > 0 & losses_left = Losses
+  ==>
+    enables_left := enables_left - 1;
+    tx[s].enabled := false;
+    tx[s].restarted := false;
+    end_request(s);
+    if tx[s].waiting then
+      tx[s].since := 0;
+    endif;
+    close_period();
+  endrule;
+endruleset;
+
+-- Setting TX_EN starts in any loaded mode
+ruleset s : Side; m : Mode do
+  rule "set TX_EN"
+    !tx[s].enabled & table[s][m] != 0
+  ==>
+    tx[s].enabled := true;
+    tx[s].restarted := true;
+    tx[s].mode := m;
+    if !tx[s].answered then
+      if EnableWait then
+        tx[s].waiting := true;
+        tx[s].since := 0;
+      else
+        answered(s);
+      endif;
+    endif;
   endrule;
 endruleset;
 

@@ -14,6 +14,7 @@ import numpy as np
 
 ALIGN_PATTERN   = 0x34811E8E
 ALIGN_TOLERANCE = 3
+FRAME_TOLERANCE = 6
 LOCK_MISSES     = 4
 HEADER_ROWS     = 4
 NUM_MODES       = 8
@@ -860,6 +861,9 @@ class Receiver:
             off_cycle = min(off_cycle, last + 1)
         start = on + ALIGN_DELAY
         while True:
+            start = self._attempt_start(runs, spans, start, off_cycle)
+            if start is None:
+                return
             heads = []
             for run, (span_start, span_end, offset) in zip(runs, spans):
                 after = int(np.searchsorted(run.cycles, start, 'left'))
@@ -886,14 +890,6 @@ class Receiver:
                     self.skews[lane].set(overrun, max(written, 0))
                 start = overrun + 2
                 continue
-            # A row 0 just ahead of the start could have been taken as well,
-            # which splits the lanes and costs one skew error.
-            near = [head - frame_words for run, head, span in zip(runs, heads, spans)
-                    if head - frame_words >= max(span[0], 1)
-                    and run.cycles[head - frame_words] >= start - 2]
-            if near:
-                self.events['skew'].append(Event(start, start + cfg.deskew_depth + EVENT_MARGIN,
-                                                 optional=True))
             skews = [int(np.searchsorted(run.cycles, last_head, 'left')) - head
                      for run, head in zip(runs, heads)]
             for lane, skew in enumerate(skews):
@@ -955,6 +951,28 @@ class Receiver:
                 self.aligned.set(cut, False)
             return
 
+    def _attempt_start(self, runs, spans, start, off_cycle):
+        """First cycle from start in which the last word of every lane is of a
+        row above DeskewDepth/2, or None when the lanes stop qualifying first."""
+        frame_words = self.cfg.frame_words
+        half = self.cfg.deskew_depth // 2
+        cycle = start
+        while cycle < off_cycle:
+            later = cycle
+            for run, (span_start, span_end, _) in zip(runs, spans):
+                last = int(np.searchsorted(run.cycles, cycle, 'left')) - 1
+                row = (last - span_start) % frame_words
+                if last >= span_start and row > half:
+                    continue
+                needed = span_start + half + 1 if last < span_start else last + half + 1 - row
+                if needed >= min(span_end, len(run.words)):
+                    return None
+                later = max(later, int(run.cycles[needed]) + 1)
+            if later == cycle:
+                return cycle
+            cycle = later
+        return None
+
     # -------------------------------------------------------------------------
     # Frame checks, mode and delivery
     # -------------------------------------------------------------------------
@@ -1006,7 +1024,7 @@ class Receiver:
                 landed = self.host.table[entry].during(early - 1, min(late + 1, cut - 1))
                 table[entry] = landed[-1]
             good = [bool(flag) for flag in crc_good[frame]]
-            align_present = bool(np.all(align_errors[frame] <= ALIGN_TOLERANCE))
+            align_present = bool(np.all(align_errors[frame] <= FRAME_TOLERANCE))
 
             # BIP of the previous frame
             bip_checked = previous_bip is not None
@@ -1382,7 +1400,6 @@ class TransmitCheck:
         reads = self.receiver.reads if self.receiver is not None else []
         answer = self.receiver.answer if self.receiver is not None else Timeline((0, 0, 0))
         read_early = [read.early for read in reads]
-        cfg_words = self.cfg.frame_words
         writes = [(cycle, mode) for cycle, mode in host.switches if cycle >= first - 1
                   and (last is None or cycle <= last)]
         mode = host.start_mode.at(first - 1)
@@ -1392,21 +1409,26 @@ class TransmitCheck:
         req_id = self.req_id
         req_mode = req_rows = sent = countdown = 0
         req_start = None
+        req_reads = [[]]
         previous = first - 1
         used = 0
 
         def answers(kind, after, before):
             """(possible, sure) that a read answer of a kind was taken in (after, before)."""
-            possible = sure = False
-            begin = bisect.bisect_left(read_early, after - 4 * cfg_words)
-            stop = bisect.bisect_left(read_early, before)
-            for read in reads[begin:stop]:
-                item = read.overhead
-                if (item.ack == kind and item.ack_id == req_id and item.ack_mode == req_mode
-                        and read.late > after):
-                    possible = True
-                    if read.early > after and read.late < before:
-                        sure = True
+            possible = False
+            sure = True
+            for taken in req_reads:
+                found_possible = found_sure = False
+                for read in taken:
+                    if read.early >= before:
+                        break
+                    item = read.overhead
+                    if item.ack == kind and item.ack_id == req_id and item.ack_mode == req_mode:
+                        found_possible = True
+                        if read.late < before:
+                            found_sure = True
+                possible |= found_possible
+                sure &= found_sure
             return possible, sure
 
         for index, frame in enumerate(frames):
@@ -1435,12 +1457,13 @@ class TransmitCheck:
                                        f'{getattr(item, name)} (state {phase})')
 
             def start_request(write):
-                nonlocal state, req_id, req_mode, req_rows, sent, req_start
+                nonlocal state, req_id, req_mode, req_rows, sent, req_start, req_reads
                 req_id ^= 1
                 req_mode = write[1]
                 req_rows = host.table[req_mode].at(write[0] + 1)
                 expect(req=1, req_id=req_id, req_mode=req_mode, req_rows=req_rows, cd=0, mode=mode)
                 state, sent, req_start = TX_REQUEST, 1, write[0]
+                req_reads = self._request_reads(reads, read_early, write[0], req_id, req_mode)
 
             if state == TX_REQUEST:
                 accept_possible, accept_sure = answers(ACK_ACCEPT, req_start, cycle)
@@ -1507,6 +1530,41 @@ class TransmitCheck:
             req_id ^= 1
         self.req_id = req_id
         self.period_end = first if last is None else last
+
+    def _request_reads(self, reads, read_early, start, req_id, req_mode):
+        """The reads that a request started in a cycle may take, once for each
+        order of a read that may fall on either side of that cycle.
+
+        The transmitter keeps the answer of the last read overhead. When that
+        answer names the new request it is stale, and the request skips every
+        read that repeats it until one carries a different answer."""
+        resets = [reset for reset in self.host.resets if reset <= start]
+        floor = resets[-1] if resets else -1
+        begin = bisect.bisect_left(read_early, floor + 1)
+        before = [read for read in reads[begin:] if read.late <= start]
+        around = [read for read in reads[begin:] if read.early <= start < read.late]
+        after = [read for read in reads[begin:] if read.early > start]
+        if len(before) > 1:
+            before = before[-1:]
+        splits = [(before + around, after)]
+        if around:
+            splits.append((before, around + after))
+        variants = []
+        for kept_reads, following in splits:
+            kept = ((ACK_NONE, 0, 0) if not kept_reads else
+                    (kept_reads[-1].overhead.ack, kept_reads[-1].overhead.ack_id,
+                     kept_reads[-1].overhead.ack_mode))
+            stale = kept if (kept[0] != ACK_NONE and kept[1] == req_id
+                             and kept[2] == req_mode) else None
+            taken = list(following)
+            if stale is not None:
+                skip = 0
+                while skip < len(taken) and (taken[skip].overhead.ack, taken[skip].overhead.ack_id,
+                                             taken[skip].overhead.ack_mode) == stale:
+                    skip += 1
+                taken = taken[skip:]
+            variants.append(taken)
+        return variants
 
     def _cleared_answer(self, cycle):
         return any(last is not None and last < cycle for _, last in self.host.rx_periods()) \
@@ -1603,9 +1661,6 @@ class HostCheck:
         if not requests:
             return True, True
         start = requests[-1]
-        enables = [first - 1 for first, _ in host.tx_periods() if start < first - 1 < cycle]
-        if enables:
-            return True, True
 
         # REQ_ID of the request, counted from the last reset
         req_id = len(requests) & 1
@@ -1618,6 +1673,26 @@ class HostCheck:
                 possible = True
             if read.early > start and read.late < cycle:
                 sure = True
+
+        # An enable after the request answers it from the first read after
+        # the row 0 of its T-th frame, unless TX_EN is cleared before that read
+        for number, (first, last) in enumerate(host.tx_periods()):
+            if not start < first - 1 < cycle:
+                continue
+            rows = [frame.first for frame in self.frames if frame.period == number]
+            for read in self.receiver.reads:
+                if read.early >= cycle or read.late <= first:
+                    continue
+                limits = {value >> 8 & 0xFF for value in host.switch_cfg.during(read.early,
+                                                                               read.late)}
+                heads = [rows[limit - 1] if limit <= len(rows) else None for limit in limits]
+                if any(head is not None and read.late > head and (last is None
+                                                                 or read.early <= last)
+                       for head in heads):
+                    possible = True
+                if all(head is not None and read.early > head and read.late < cycle
+                       and (last is None or read.late <= last) for head in heads):
+                    sure = True
         return possible, sure
 
     def running(self, cycle):
@@ -1924,19 +1999,23 @@ class SwitchProtocol:
         self.mode = 0
         self.switch_next = False
         self.answered = True
+        self.kept = (ACK_NONE, 0, 0)
+        self.stale = None
+        self.waited = None
         self.tx_switches = 0
         self.failed = 0
 
     def start(self, mode):
         self.state = TX_IDLE
         self.mode = mode
-        self.answered = True
         self.countdown = self.sent = 0
         self.switch_next = False
+        self.waited = None if self.answered else 0
 
     def stop(self):
         self.state = TX_IDLE
         self.switch_next = False
+        self.waited = None
 
     def running(self):
         return self.state != TX_IDLE or self.switch_next
@@ -1952,12 +2031,24 @@ class SwitchProtocol:
         self.req_rows = table[mode]
         self.state = TX_REQUEST
         self.sent = 0
+        names = self.kept[0] != ACK_NONE and self.kept[1:] == (self.req_id, mode)
+        self.stale = self.kept if names else None
         return True
 
-    def answer(self, ack, ack_id, ack_mode, countdown):
-        """An answer from a read overhead of the local receiver."""
+    def answer(self, ack, ack_id, ack_mode, countdown, timeout=None):
+        """An answer from a read overhead of the local receiver, read before
+        any row 0 transfer of the same cycle."""
+        if self.waited is not None and timeout is not None and self.waited >= timeout:
+            self.answered = True
         if ack != ACK_NONE and ack_id == self.req_id:
             self.answered = True
+        if self.answered:
+            self.waited = None
+        self.kept = (ack, ack_id, ack_mode)
+        if self.stale is not None:
+            if self.kept == self.stale:
+                return
+            self.stale = None
         if self.state != TX_REQUEST or ack_id != self.req_id or ack_mode != self.req_mode:
             return
         if ack == ACK_ACCEPT:
@@ -1972,6 +2063,8 @@ class SwitchProtocol:
         if self.switch_next:
             self.switch_next = False
             self.tx_switches += 1
+        if self.waited is not None:
+            self.waited += 1
         if self.state == TX_REQUEST and self.sent >= timeout:
             self.state = TX_IDLE
             self.failed += 1

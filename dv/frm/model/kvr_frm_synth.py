@@ -185,7 +185,7 @@ class SynthInstance:
             if self.zeros >= 2:
                 self.answer = (km.ACK_NONE,) + self.answer[1:]
         self.tx.protocol.answer(overhead.ack, overhead.ack_id, overhead.ack_mode,
-                                self.switch_cfg & 7)
+                                self.switch_cfg & 7, self.switch_cfg >> 8 & 0xFF)
 
 
 # =============================================================================
@@ -206,6 +206,10 @@ def run_case(folder, cfg, cycles, instances, lines, seed, read_delay=None, extra
     reads = {}
 
     for cycle in range(cycles):
+        # A read comes before the writes and row transfers of its cycle, as
+        # the specification orders it against a SWITCH write and a row 0
+        for sink, overhead in reads.pop(cycle, []):
+            by_name[sink].read_overhead(overhead)
         for instance in instances:
             effect = None
             if cycle in instance.writes:
@@ -229,8 +233,6 @@ def run_case(folder, cfg, cycles, instances, lines, seed, read_delay=None, extra
                         (far[instance.name], instance.tx.overhead))
             instance.tx.end_cycle(pushed)
             instance.apply(effect)
-        for sink, overhead in reads.pop(cycle, []):
-            by_name[sink].read_overhead(overhead)
 
     os.makedirs(folder, exist_ok=True)
     received = {}

@@ -249,8 +249,73 @@ def protocol_waits_for_the_answer():
     assert protocol.state == km.TX_IDLE and protocol.request(4, table, True)
     for _ in range(5):
         protocol.frame(3)
+    protocol.stop()
     protocol.start(1)
-    assert protocol.request(2, table, True)
+    protocol.answer(km.ACK_NONE, 0, 0, 4, 3)
+    assert not protocol.request(2, table, True)
+    for _ in range(2):
+        protocol.frame(3)
+    protocol.answer(km.ACK_NONE, 0, 0, 4, 3)
+    assert not protocol.answered
+    protocol.stop()
+    protocol.start(1)
+    for _ in range(3):
+        protocol.frame(3)
+    assert not protocol.request(2, table, True)
+    protocol.answer(km.ACK_NONE, 0, 0, 4, 3)
+    assert protocol.answered and protocol.request(2, table, True)
+
+
+@test
+def protocol_ignores_a_stale_answer():
+    table = table_with(m1=101, m3=303, m4=404)
+    for kind in (km.ACK_ACCEPT, km.ACK_REFUSE):
+        protocol = km.SwitchProtocol()
+        protocol.start(1)
+
+        # Request A times out before the far end's answer arrives
+        assert protocol.request(4, table, True) and protocol.req_id == 1
+        for _ in range(5):
+            protocol.frame(4)
+        protocol.answer(kind, 1, 4, 2, 4)
+        assert protocol.failed == 1 and protocol.answered
+
+        # Request B is never answered, and the far end repeats its answer to A
+        assert protocol.request(3, table, True)
+        for _ in range(5):
+            protocol.frame(4)
+            protocol.answer(kind, 1, 4, 2, 4)
+        assert protocol.failed == 2 and not protocol.request(4, table, True)
+
+        # TX_EN set again: answered after the fourth frame of the enable
+        protocol.stop()
+        protocol.start(1)
+        for _ in range(4):
+            assert not protocol.request(4, table, True)
+            protocol.answer(kind, 1, 4, 2, 4)
+            protocol.frame(4)
+        protocol.answer(kind, 1, 4, 2, 4)
+
+        # Request C carries A's REQ_ID and ignores the kept answer
+        assert protocol.request(4, table, True) and protocol.req_id == 1
+        sent = []
+        for _ in range(5):
+            protocol.answer(kind, 1, 4, 2, 4)
+            sent.append(protocol.frame(4))
+        assert [item[1] for item in sent] == [1, 1, 1, 1, 0], sent
+        assert not any(item[5] for item in sent) and protocol.tx_switches == 0
+        assert protocol.failed == 3 and protocol.answered
+
+    # Another answer in between ends the staleness
+    protocol = km.SwitchProtocol()
+    protocol.start(1)
+    protocol.kept = (km.ACK_ACCEPT, 1, 4)
+    assert protocol.request(4, table, True) and protocol.stale == (km.ACK_ACCEPT, 1, 4)
+    protocol.answer(km.ACK_ACCEPT, 1, 4, 2, 4)
+    assert protocol.state == km.TX_REQUEST
+    protocol.answer(km.ACK_NONE, 1, 4, 2, 4)
+    protocol.answer(km.ACK_ACCEPT, 1, 4, 2, 4)
+    assert protocol.state == km.TX_COUNTDOWN
 
 
 def run_protocol_check(overheads, reads, switches, start_mode=1, table=None, switch_cfg=0x0302):
@@ -320,6 +385,25 @@ def protocol_rules_of_the_checker():
     assert run_protocol_check(ended, [(240, refuse)], [(150, 2)]).events['fail_switch']
     other = oh(0, ack=km.ACK_REFUSE, ack_id=1, ack_mode=3)
     expect_mismatch(lambda: run_protocol_check(ended, [(240, other)], [(150, 2)]), 'no refuse')
+
+    # A kept answer that names the new request is stale until the far end
+    # sends another answer
+    expect_mismatch(lambda: run_protocol_check(good, [(120, accept), (240, accept)], [(150, 2)]),
+                    'no accept')
+    check = run_protocol_check(good, [(20, accept), (120, oh(0)), (240, accept)], [(150, 2)])
+    assert len(check.events['tx_switch']) == 1
+    expect_mismatch(lambda: run_protocol_check(ended, [(120, refuse), (240, refuse)], [(150, 2)]),
+                    'no refuse')
+    check = run_protocol_check(timeout, [(120, refuse), (240, refuse), (340, refuse)], [(150, 2)])
+    assert len(check.events['fail_switch']) == 1
+    check = run_protocol_check(ended, [(140, accept), (240, refuse)], [(150, 2)])
+    assert check.events['fail_switch']
+
+    # A read around the serve cycle of the SWITCH write may fall on either side
+    expect_mismatch(lambda: run_protocol_check(good, [(50, accept), (150, accept),
+                                                      (240, accept)], [(150, 2)]), 'no accept')
+    check = run_protocol_check(good, [(50, oh(0)), (147, accept)], [(150, 2)])
+    assert len(check.events['tx_switch']) == 1
 
     # REQ_ID must toggle and REQ_ROWS follow the table
     expect_mismatch(lambda: run_protocol_check([oh(0), oh(1, req=1, req_id=0, req_mode=2,
@@ -443,6 +527,27 @@ def skew_above_limit_is_counted():
 
 
 @test
+def deskew_starts_every_lane_in_one_frame():
+    cfg = km.FrmConfig(4, 256, 64, 8, 8)
+    rng = np.random.default_rng(11)
+    table, client, cycles, rows, kinds = transmit(cfg, 256 * 16, 200, 1, rng)
+    setup = ks.LineSetup(offsets=[4, 17, 0, 29], skews=[0, 32, 32, 32], permutation=[1, 3, 0, 2])
+    records = ks.apply_line(cfg, setup, cycles, rows, rng)
+    for enable in range(300, 300 + cfg.frame_words, 5):
+        host = km.HostState(cfg)
+        host.table[1].set(0, 200)
+        host.ctrl.set(enable, 2)
+        line = np.array([record[0] for record in records], np.int64)
+        masks = np.array([record[1] for record in records], np.int64)
+        words = np.array([record[2] for record in records], np.uint32).reshape(-1, cfg.lanes)
+        receiver = km.Receiver(cfg, host).run(line, masks, words, int(line[-1]) + 1)
+        assert not receiver.events['skew'], enable
+        assert receiver.deliveries and len(receiver.deliveries[0].data) >= 200 * 6, enable
+        skews = [timeline.values[-1] for timeline in receiver.aligned_skews]
+        assert sorted(skews) == [0, 0, 0, 32], (enable, skews)
+
+
+@test
 def line_errors_counted_not_lost():
     cfg = km.FrmConfig(4, 256, 64, 8, 8)
     rng = np.random.default_rng(9)
@@ -465,15 +570,35 @@ def lost_lock_after_four_missing_patterns():
     table, client, cycles, rows, kinds = transmit(cfg, 64 * 16, 60, 1, rng)
     damaged = rows.copy()
     zero_rows = np.flatnonzero(kinds == km.KIND_ALIGN)
-    damaged[zero_rows[8:11], 0] ^= 0x0F000000
+    damaged[zero_rows[8:11], 0] ^= 0x7F000000
     setup = ks.LineSetup(offsets=[0, 0], skews=[0, 0], permutation=[0, 1])
     receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, damaged, rng))
     assert not receiver.lanes[0][0].lock_losses
     assert len(receiver.events['drop_frame']) == 3
-    damaged[zero_rows[11], 0] ^= 0x0F000000
+    damaged[zero_rows[11], 0] ^= 0x7F000000
     receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, damaged, rng))
     assert len(receiver.lanes[0][0].lock_losses) == 1
     assert len(receiver.events['align_loss']) == 1
+
+
+@test
+def frame_check_takes_six_bit_errors():
+    cfg = km.FrmConfig(2, 64, 8, 8, 8)
+    rng = np.random.default_rng(6)
+    table, client, cycles, rows, kinds = transmit(cfg, 64 * 16, 60, 1, rng)
+    zero_rows = np.flatnonzero(kinds == km.KIND_ALIGN)
+    setup = ks.LineSetup(offsets=[5, 0], skews=[0, 1], permutation=[0, 1])
+    damaged = rows.copy()
+    damaged[zero_rows[8], 0] ^= 0x0000003F
+    damaged[zero_rows[9], 1] ^= 0x81000101
+    damaged[zero_rows[10], 0] ^= 0x24000000
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, damaged, rng))
+    assert not receiver.events['drop_frame'] and not receiver.events['align_loss']
+    assert not any(runs[0].lock_losses for runs in receiver.lanes)
+    assert sum(frame['align'] for frame in receiver.frames) == len(receiver.frames)
+    damaged[zero_rows[12], 1] ^= 0x0000007F
+    receiver = receive(cfg, table, ks.apply_line(cfg, setup, cycles, damaged, rng))
+    assert len(receiver.events['drop_frame']) == 1 and not receiver.events['align_loss']
 
 
 @test
@@ -731,11 +856,14 @@ def switch_refused_until_answered():
              access(6, True, km.REG_START_MODE, 1), access(8, True, km.REG_CTRL, 1),
              access(100, True, km.REG_SWITCH, 2)]
 
-    def run(accesses, reads=()):
+    def run(accesses, reads=(), rows=()):
         host = km.apply_host(cfg, setup + accesses)
         receiver = km.Receiver(cfg, host)
         receiver.reads = [km.ReadOverhead(cycle, cycle + 10, item) for cycle, item in reads]
-        check = km.HostCheck(cfg, host, receiver, km.TransmitCheck(cfg, host, receiver))
+        transmit = km.TransmitCheck(cfg, host, receiver)
+        transmit.frames = [km.TxFrame(1, row, oh(index, req_id=1), True)
+                           for index, row in enumerate(rows)]
+        check = km.HostCheck(cfg, host, receiver, transmit)
         check.writes(setup + accesses)
         check.reads([item for item in accesses if not item.write])
 
@@ -743,15 +871,35 @@ def switch_refused_until_answered():
     expect_mismatch(lambda: run([access(200, True, km.REG_SWITCH, 2)]), 'resp expected 2')
     expect_mismatch(lambda: run([access(210, False, km.REG_TX_STATE, 0x8000)]), 'ANSWERED')
 
-    # An answer with the request's ACK_ID, or setting TX_EN, answers it
+    # An answer with the request's ACK_ID answers it
     refuse = oh(0, ack=km.ACK_REFUSE, ack_id=1, ack_mode=2)
     run([access(300, True, km.REG_SWITCH, 2), access(290, False, km.REG_TX_STATE, 0x8000)],
         [(250, refuse)])
     stale = oh(0, ack=km.ACK_ACCEPT, ack_id=0, ack_mode=2)
     expect_mismatch(lambda: run([access(300, True, km.REG_SWITCH, 2)], [(250, stale)]),
                     'resp expected 2')
-    run([access(200, True, km.REG_CTRL, 0), access(210, True, km.REG_CTRL, 1),
-         access(300, True, km.REG_SWITCH, 2)])
+
+    # Setting TX_EN answers it from the first read after the row 0 of the T-th
+    # frame of that enable, here T = 3 and row 0 at 420
+    enable = [access(200, True, km.REG_CTRL, 0), access(210, True, km.REG_CTRL, 1),
+              access(212, True, km.REG_SWITCH_CFG, 0x0302)]
+    rows = [220 + 100 * index for index in range(6)]
+    plain = oh(0)
+    run(enable + [access(300, True, km.REG_SWITCH, 2, 2)], [(250, plain)], rows)
+    expect_mismatch(lambda: run(enable + [access(300, True, km.REG_SWITCH, 2)], [], rows),
+                    'resp expected 2')
+    run(enable + [access(500, True, km.REG_SWITCH, 2)], [(440, plain)], rows)
+    run(enable + [access(500, True, km.REG_SWITCH, 2, 2)], [(400, plain)], rows)
+    expect_mismatch(lambda: run(enable + [access(500, True, km.REG_SWITCH, 2)], [(400, plain)],
+                                rows), 'resp expected 2')
+    run(enable + [access(415, True, km.REG_SWITCH, 2, 2)], [(400, plain)], rows)
+    run(enable + [access(500, False, km.REG_TX_STATE, 0x8801)], [(440, plain)], rows)
+
+    # TX_EN cleared before that read restarts the wait
+    cleared = enable + [access(430, True, km.REG_CTRL, 0)]
+    run(cleared + [access(500, False, km.REG_TX_STATE, 0)], [(440, plain)], rows[:3])
+    expect_mismatch(lambda: run(cleared + [access(500, False, km.REG_TX_STATE, 0x8000)],
+                                [(440, plain)], rows[:3]), 'ANSWERED')
 
 
 @test

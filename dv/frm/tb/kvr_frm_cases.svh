@@ -65,6 +65,17 @@
     end
   endtask
 
+  // Waits for a request of end e to end and for the frame after it to go
+  // out, so that its end is counted whichever frame of it the design took
+  task automatic wait_request_end(int e, string what);
+    bit     done;
+    longint row0;
+    wait_switch_idle(e, 20, done);
+    kvr_tb_pkg::check(done, $sformatf("end %s: %s did not end", end_name[e], what));
+    order_next_row0(e, row0);
+    repeat (HeaderRows + 4) @(posedge clk);
+  endtask
+
   // Overhead with a correct CRC, for forged rows
   function automatic kvr_frm_overhead_t forge_overhead(int unsigned fc, int unsigned mode,
                                                        int unsigned rows);
@@ -198,14 +209,14 @@
     finish_case();
   endtask
 
-  // Alignment words with 3 and with 4 bit errors, and a forged overhead
+  // Alignment words with 6 and with 7 bit errors, and a forged overhead
   // that passes its CRC on one lane
   task automatic case_alignment_errors();
 
     random_line(0, 4, 0);
     random_line(1, 4, 0);
-    line_inject(0, 10, 0, 1, 32'h8100_0100);
-    line_inject(0, 14, 0, 2, 32'h0810_4001);
+    line_inject(0, 10, 0, 1, 32'h8102_4101);
+    line_inject(0, 14, 0, 2, 32'h0810_4701);
     line_replace(0, 18, 2, 0, 32'(forge_overhead(3, 2, modes[2]) >> 32));
     line_replace(0, 18, 3, 0, 32'(forge_overhead(3, 2, modes[2])));
     bring_up(0, 0);
@@ -347,15 +358,18 @@
     expect_reg(0, RegTxState, 32'h7, 0, "TX_STATE.TX_MODE");
 
     // The deaf far end never answered, so a new request waits until TX_EN
-    // is set again
+    // is set again and T frames have been sent
     reg_write(1, RegCtrl, 32'h3);
     wait_frames(3);
     expect_reg(0, RegTxState, 32'h8000, 0, "TX_STATE.ANSWERED");
     write_expect(0, RegSwitch, 1, RespSlverr);
     reg_write(0, RegCtrl, 32'h2);
     reg_write(0, RegCtrl, 32'h3);
-    expect_reg(0, RegTxState, 32'h8000, 32'h8000, "TX_STATE.ANSWERED");
-    wait_frames(6);
+    expect_reg(0, RegTxState, 32'h8000, 0, "TX_STATE.ANSWERED after the enable");
+    write_expect(0, RegSwitch, 1, RespSlverr);
+    wait_answered(0, 8, done);
+    kvr_tb_pkg::check(done, "end A: not answered after T frames of the enable");
+    wait_frames(2);
     set_switch_cfg(0, 4, 16);
     reg_write(0, RegSwitch, 1);
     wait_switch_idle(0, 40, done);
@@ -587,6 +601,337 @@
     finish_case();
   endtask
 
+  // Bit error ratio of 1e-2 on every lane of a looped-back line at P = 900,
+  // one draw of the errors and the line per +line_seed
+  task automatic case_line_error_rate();
+    int unsigned frames = 1000;
+    int unsigned draw = 1;
+    logic [31:0] errors;
+
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("line_seed=%d", draw));
+    void'($urandom(seed + 7919 * draw));
+    modes[5] = 900;
+    random_line(0, 30, 0);
+    g_line_settings(0, 0, g_end[0].u_line.perm[0], $urandom % 32, 0, 0);
+    g_line_settings(0, 1, g_end[0].u_line.perm[1], $urandom % 32, 30, 0);
+    bring_up(5, 5);
+    wait_frames(6);
+    expect_reg(0, RegRxState, 32'h1F, 32'h1D, "RX_STATE before the errors");
+    line_errors(0, 10_000, 1'b0);
+    wait_frames(frames);
+    line_errors(0, 0, 1'b0);
+    wait_frames(2);
+    expect_clean_line(0);
+    expect_reg(0, RegMismatches, '1, 0, "MISMATCHES");
+    expect_reg(0, RegRxState, 32'h1F, 32'h1D, "RX_STATE after the errors");
+    reg_read(0, RegCrcErrors, errors);
+    $display("line_error_rate: line seed %0d, %0d frames, %0d bit errors, %0d CRC errors",
+             draw, frames, g_end[0].u_line.errors_injected, errors);
+    finish_case();
+  endtask
+
+  // Start-up sweep: RX_EN set at every phase around the row 0 of the early
+  // lane, the other lanes 40 words later
+  task automatic case_startup_skew();
+    localparam int unsigned Skew = 40;
+    localparam int          First = -4;
+    localparam int          Last = Skew + 6;
+
+    bit          hits[int];
+    longint      row0;
+    longint      started;
+    longint      worst;
+    longint      base;
+    longint      waited;
+    longint      served;
+    order_access_t access;
+    int unsigned early;
+
+    order_lines();
+    early = $urandom % Lanes;
+    for (int lane = 0; lane < Lanes; lane++)
+      g_line_settings(1, lane, g_end[1].u_line.perm[lane], $urandom % 32,
+                      (lane == early) ? 0 : Skew, 0);
+    bring_up(1, 1);
+    order_wait_aligned(0, 12);
+    expect_reg(0, RegSkewErrors, '1, 0, "SKEW_ERRORS at the first start");
+    worst = 0;
+    for (int round = 0; round < 3; round++) begin
+      for (int phase = First; phase <= Last; phase++) begin
+        if (round > 0 && hits.exists(phase)) continue;
+        reg_write(0, RegCtrl, 32'h1);
+
+        // Row 0 of B goes out every M cycles, and the early lane carries it
+        // to A in the next cycle
+        order_next_row0(1, row0);
+        order_access_at(0, 1'b1, row0 + FrameCycles + longint'(phase), RegCtrl, 32'h3, access);
+        kvr_tb_pkg::check(access.resp == RespOkay, "end A: RX_EN write refused");
+        started = access.serve;
+        served = access.serve - row0 - FrameCycles;
+        hits[int'(served)] = 1'b1;
+        base = beats_out[0];
+        waited = 0;
+        while (beats_out[0] == base && waited < 8 * M) begin
+          @(posedge clk);
+          waited++;
+        end
+        kvr_tb_pkg::check(beats_out[0] != base,
+                          $sformatf("end A: no beat within 8 frames of RX_EN at phase %0d",
+                                    served));
+        kvr_tb_pkg::check(order_cycle - started <= 5 * M,
+                          $sformatf("end A: first beat %0d cycles after RX_EN at phase %0d",
+                                    order_cycle - started, served));
+        if (order_cycle - started > worst) worst = order_cycle - started;
+        expect_reg(0, RegSkewErrors, '1, 0,
+                   $sformatf("SKEW_ERRORS after RX_EN at phase %0d", served));
+        expect_reg(0, RegRxState, 32'h18, 32'h18, "RX_STATE aligned with a mode");
+      end
+    end
+    for (int phase = 0; phase <= Skew + 1; phase++)
+      kvr_tb_pkg::check(hits.exists(phase), $sformatf("start-up sweep missed phase %0d", phase));
+    $display("startup_skew: %0d phases, early lane %0d, worst first beat %0d cycles (%0d.%02d frames)",
+             hits.size(), early, worst, worst / M, (100 * (worst % M)) / M);
+    finish_case();
+  endtask
+
+  // A far end that answered an old request and then reads nothing of this
+  // end, and a request after TX_EN is set again that carries the old REQ_ID
+  task automatic case_stale_answer(string name);
+    bit              refuse;
+    bit              done;
+    longint          row0;
+    longint          enabled;
+    longint          requested;
+    int unsigned     enable_frames;
+    int unsigned     sent_req;
+    int unsigned     sent_cd;
+    int unsigned     wrong_mode;
+    logic [31:0]     dropped;
+    logic [31:0]     after;
+    longint unsigned delivered;
+
+    refuse = (name == "stale_refuse_after_enable");
+    order_lines();
+    for (int m = 1; m < NumModes; m++) modes[m] = 101 * m;
+    modes[0] = 808;
+    fork
+      reset_end(0, 4);
+      reset_end(1, 4);
+    join
+    line_start(0);
+    line_start(1);
+    start_end(0, 1, 1'b0);
+    if (refuse) modes[4] = 0;
+    start_end(1, 1, 1'b0);
+    modes[4] = 404;
+    set_switch_cfg(0, 2, 4);
+    order_wait_aligned(0, 12);
+    order_wait_aligned(1, 12);
+
+    // Request A: the far end reads its first two frames, and its answer
+    // reaches this end only after the timeout
+    line_bad_crc(1, 1'b1);
+    order_next_row0(0, row0);
+    repeat (M / 2) @(posedge clk);
+    reg_write(0, RegSwitch, 4);
+    repeat (3) order_next_row0(0, row0);
+    line_bad_crc(0, 1'b1);
+    wait_request_end(0, "request A");
+    expect_reg(0, RegFailSwitch, '1, 1, "FAILED_SWITCH after request A");
+    expect_reg(0, RegTxState, 32'h8800, 32'h0800, "TX_STATE REQ_ID and ANSWERED after request A");
+    expect_reg(1, RegRxState, 32'h30000, refuse ? 32'h20000 : 32'h10000, "far RX_STATE.ANSWER");
+    line_bad_crc(1, 1'b0);
+    wait_answered(0, 6, done);
+    kvr_tb_pkg::check(done, "end A: the late answer to request A was not taken");
+
+    // Request B times out, and the next request waits for its answer
+    reg_write(0, RegSwitch, 3);
+    wait_request_end(0, "request B");
+    expect_reg(0, RegFailSwitch, '1, 2, "FAILED_SWITCH after request B");
+    write_expect(0, RegSwitch, 4, RespSlverr);
+
+    // TX_EN set again: a request waits for the T-th frame of the enable
+    reg_write(0, RegCtrl, 32'h2);
+    reg_write(0, RegModeTable + 8'(4 * 4), 444);
+    reg_write(0, RegCtrl, 32'h3);
+    enabled = order_cycle;
+    enable_frames = order_frame_count[0];
+    write_expect(0, RegSwitch, 4, RespSlverr);
+    repeat (2) order_next_row0(0, row0);
+    expect_reg(0, RegTxState, 32'h8000, 0, "TX_STATE.ANSWERED two frames after the enable");
+    wait_answered(0, 8, done);
+    kvr_tb_pkg::check(done, "end A: request B never counted as answered after the enable");
+    kvr_tb_pkg::check(order_frame_count[0] - enable_frames >= 4,
+                      $sformatf("end A: answered after %0d frames of the enable, T is 4",
+                                order_frame_count[0] - enable_frames));
+
+    // Request C carries REQ_ID a again. The far end's kept answer names it,
+    // so C runs to its timeout.
+    order_next_row0(0, row0);
+    repeat (M / 2) @(posedge clk);
+    reg_write(0, RegSwitch, 4);
+    requested = order_cycle;
+    expect_reg(0, RegTxState, 32'h0F37, 32'h0C11, "TX_STATE of request C");
+    repeat (3) order_next_row0(0, row0);
+    expect_reg(0, RegTxState, 32'h0037, 32'h0011, "TX_STATE two frames into request C");
+    expect_reg(0, RegFailSwitch, '1, 2, "FAILED_SWITCH two frames into request C");
+    wait_request_end(0, "request C");
+    expect_reg(0, RegFailSwitch, '1, 3, "FAILED_SWITCH after request C");
+    expect_reg(0, RegTxSwitches, '1, 0, "TX_SWITCHES");
+    expect_reg(0, RegTxState, 32'h0037, 32'h0001, "TX_STATE after request C");
+
+    // Frames since the enable: no countdown, mode 1, and C on exactly T frames
+    sent_req = 0;
+    sent_cd = 0;
+    wrong_mode = 0;
+    for (int i = 0; i < order_frames[0].size(); i++) begin
+      if (order_frames[0][i].row0 <= enabled || order_frames[0][i].words < 2) continue;
+      if (order_frames[0][i].overhead.cd != 0) sent_cd++;
+      if (order_frames[0][i].overhead.mode != 1) wrong_mode++;
+      if (order_frames[0][i].row0 > requested && order_frames[0][i].overhead.req) sent_req++;
+    end
+    kvr_tb_pkg::check(sent_cd == 0 && wrong_mode == 0 && sent_req == 4,
+                      $sformatf({"end A: since the enable %0d frames with CD, %0d not in mode 1, ",
+                                 "request C on %0d frames, expected 0, 0 and 4"},
+                                sent_cd, wrong_mode, sent_req));
+
+    // The far end reads this end again and delivers its beats in mode 1
+    line_bad_crc(0, 1'b0);
+    wait_frames(6);
+    order_wait_aligned(1, 12);
+    expect_reg(1, RegRxState, 32'h1F, 32'h19, "far RX_STATE after it reads again");
+    reg_read(1, RegDropFrames, dropped);
+    delivered = beats_out[1];
+    wait_frames(4);
+    reg_read(1, RegDropFrames, after);
+    kvr_tb_pkg::check(after == dropped, $sformatf("end B: %0d frames dropped while reading again",
+                                                  after - dropped));
+    kvr_tb_pkg::check(beats_out[1] - delivered >= 3 * modes[1],
+                      $sformatf("end B: %0d beats in four frames of P %0d",
+                                beats_out[1] - delivered, modes[1]));
+    finish_case();
+  endtask
+
+  // An accept read after the row 0 of the T-th request frame and before the
+  // row 0 of the next one starts the countdown
+  task automatic case_accept_before_timeout();
+    bit     done;
+    longint row0;
+
+    order_lines();
+    fork
+      reset_end(0, 4);
+      reset_end(1, 4);
+    join
+    line_start(0);
+    line_start(1);
+
+    // B's frames run half a frame after A's, so B's overhead reaches A in
+    // the middle of A's frame
+    start_end(0, 0, 1'b0);
+    order_next_row0(0, row0);
+    repeat (M / 2) @(posedge clk);
+    start_end(1, 0, 1'b0);
+    set_switch_cfg(0, 2, 4);
+    order_wait_aligned(0, 12);
+    order_wait_aligned(1, 12);
+
+    // B answers at once, but A reads nothing of B until its fourth request
+    // frame has gone out
+    line_bad_crc(1, 1'b1);
+    order_next_row0(0, row0);
+    repeat (M / 4) @(posedge clk);
+    reg_write(0, RegSwitch, 1);
+    repeat (4) order_next_row0(0, row0);
+    repeat (HeaderRows + 4) @(posedge clk);
+    line_bad_crc(1, 1'b0);
+    repeat (M / 4) @(posedge clk);
+    expect_reg(0, RegTxState, 32'h30, 32'h10, "TX_STATE in the fourth request frame");
+    expect_reg(0, RegFailSwitch, '1, 0, "FAILED_SWITCH in the fourth request frame");
+    wait_switch_idle(0, 20, done);
+    kvr_tb_pkg::check(done, "end A: request did not end");
+    wait_frames(2);
+    expect_reg(0, RegTxSwitches, '1, 1, "TX_SWITCHES");
+    expect_reg(0, RegFailSwitch, '1, 0, "FAILED_SWITCH");
+    expect_reg(0, RegTxState, 32'h7, 1, "TX_STATE.TX_MODE");
+    finish_case();
+  endtask
+
+  // Resets of exactly one rising edge, from power-up and in mid-traffic,
+  // each followed by an access presented from the release
+  task automatic first_access_after_reset(int e, bit is_write);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    order_quick(e);
+    if (is_write) begin
+      write(e, RegIrqEnable, 32'h155, resp);
+      kvr_tb_pkg::check(resp == RespOkay && order_aw_accept[e] == order_release[e] + 1 &&
+                        order_w_accept[e] == order_release[e] + 1,
+                        $sformatf("end %s: write after a one-edge reset resp %0d at edges %0d/%0d",
+                                  end_name[e], resp, order_aw_accept[e] - order_release[e] + 1,
+                                  order_w_accept[e] - order_release[e] + 1));
+      expect_reg(e, RegIrqEnable, '1, 32'h155, "IRQ_ENABLE after a one-edge reset");
+    end else begin
+      read(e, RegCtrl, data, resp);
+      kvr_tb_pkg::check(resp == RespOkay && data == 0 &&
+                        order_ar_accept[e] == order_release[e] + 1,
+                        $sformatf("end %s: read after a one-edge reset %h resp %0d at edge %0d",
+                                  end_name[e], data, resp,
+                                  order_ar_accept[e] - order_release[e] + 1));
+    end
+    kvr_tb_pkg::check(order_presented_at_release[e],
+                      $sformatf("end %s: access not presented at edge 1", end_name[e]));
+  endtask
+
+  task automatic case_reset_one_edge();
+    longint          row0;
+    longint unsigned delivered;
+
+    // No skew, so the row 0 words of every lane arrive in one cycle and each
+    // reset edge lands a known number of cycles after them
+    random_line(0, 0, 0);
+    random_line(1, 0, 0);
+
+    // Both ends held in reset since time zero see one rising edge of it
+    @(posedge clk);
+    #0.1 rst_n = '1;
+    fork
+      first_access_after_reset(0, 1'b1);
+      first_access_after_reset(1, 1'b0);
+    join
+    line_start(0);
+    line_start(1);
+    fork
+      start_end(0, 1, 1'b0);
+      start_end(1, 2, 1'b0);
+    join
+    order_wait_aligned(0, 12);
+    order_wait_aligned(1, 12);
+
+    // In mid-traffic: a locked receiver, and on every other round a
+    // receiver still hunting after the restart
+    for (int round = 0; round < 8; round++) begin
+      for (int e = 0; e < Ends; e++) begin
+        for (int repeat_index = 0; repeat_index <= round % 2; repeat_index++) begin
+          order_next_row0(1 - e, row0);
+          repeat (round) @(posedge clk);
+          source_on[e] = 1'b0;
+          reset_end(e, 1);
+          first_access_after_reset(e, (round + e + repeat_index) % 2 == 0);
+          start_end(e, (e == 0) ? 1 : 2, 1'b0);
+        end
+        wait_frames(6);
+        order_wait_aligned(0, 12);
+        order_wait_aligned(1, 12);
+      end
+    end
+    delivered = beats_out[1];
+    wait_frames(3);
+    kvr_tb_pkg::check(beats_out[1] > delivered, "end B: no beat delivered after the resets");
+    finish_case();
+  endtask
+
   // ===========================================================================
   // Dispatch
   // ===========================================================================
@@ -614,6 +959,11 @@
       "reset_mid": case_reset_mid();
       "enables_mid": case_enables_mid();
       "perf": case_perf();
+      "line_error_rate": case_line_error_rate();
+      "stale_accept_after_enable", "stale_refuse_after_enable": case_stale_answer(name);
+      "accept_before_timeout": case_accept_before_timeout();
+      "startup_skew": case_startup_skew();
+      "reset_one_edge": case_reset_one_edge();
       default: run_order_case(name);
     endcase
   endtask

@@ -39,6 +39,9 @@ module kvr_frm_line #(
   bit          hiding = 1'b0;
   bit          hide_now = 1'b0;
 
+  // Every overhead sent while set gets a bad CRC on every lane
+  bit          bad_crc = 1'b0;
+
   // Lanes in an outage: their words are lost and their valid is low
   bit          [Lanes-1:0] stopped = '0;
 
@@ -99,6 +102,12 @@ module kvr_frm_line #(
     started = 1'b1;
   endtask
 
+  // A new ratio applies from the next bit, so the gaps are drawn again
+  task automatic set_error_ppm(int unsigned ppm);
+    error_ppm = ppm;
+    for (int lane = 0; lane < Lanes; lane++) next_error[lane] = draw_gap();
+  endtask
+
   initial begin
     for (int lane = 0; lane < Lanes; lane++) begin
       perm[lane]        = lane;
@@ -143,6 +152,7 @@ module kvr_frm_line #(
         logic [31:0] word;
         word = tx_data_i[lane*32+:32];
         if (hide_countdown && row == 3 && (hiding || hide_now)) word ^= 32'h0000_0001;
+        if (bad_crc && row == 3) word ^= 32'h0000_0001;
         if (fec_random && tx_kind_i == KindFec) word = $urandom;
         foreach (replacements[i]) begin
           if (replacements[i].frame == frame && replacements[i].row == row &&

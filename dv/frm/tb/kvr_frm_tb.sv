@@ -466,10 +466,10 @@ module kvr_frm_tb;
 
   task automatic line_errors(int e, int unsigned ppm, bit fec_random);
     if (e == 0) begin
-      g_end[0].u_line.error_ppm  = ppm;
+      g_end[0].u_line.set_error_ppm(ppm);
       g_end[0].u_line.fec_random = fec_random;
     end else begin
-      g_end[1].u_line.error_ppm  = ppm;
+      g_end[1].u_line.set_error_ppm(ppm);
       g_end[1].u_line.fec_random = fec_random;
     end
   endtask
@@ -484,6 +484,11 @@ module kvr_frm_tb;
                               logic [31:0] word);
     if (e == 0) g_end[0].u_line.replacements.push_back('{frame, row, lane, word});
     else g_end[1].u_line.replacements.push_back('{frame, row, lane, word});
+  endtask
+
+  task automatic line_bad_crc(int e, bit bad);
+    if (e == 0) g_end[0].u_line.bad_crc = bad;
+    else g_end[1].u_line.bad_crc = bad;
   endtask
 
   task automatic line_stop(int e, int lane, bit stop);
@@ -558,7 +563,7 @@ module kvr_frm_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     kvr_tb_pkg::case_name = case_name;
-    loopback = (case_name == "loopback");
+    loopback = (case_name == "loopback" || case_name == "line_error_rate");
     open_traces();
     default_modes();
 
