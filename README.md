@@ -165,9 +165,10 @@ the design, sources, macros and floorplan. `make pnr` lays out `kvr_cnu` as a
 hard block with its own abstract and per-corner timing libraries through the
 flow's `BLOCKS` rules, and then `kvr_top` at ZMax 32 with it as a macro, from
 the same SDC. The block's clock pin is placed on its top edge between the
-macro columns (`syn/kvr_cnu/pins.tcl`), and its port delays assume that the
-top's clock arrives with the block's mean insertion delay of 370 ps
-(`KVR_PORT_LATENCY`, known issues). The block's power grid ends on M5 and
+macro columns (`syn/kvr_cnu/pins.tcl`). Its port delays are taken from the
+clock arrival at one of its ungated flops (`KVR_PORT_REFERENCE`), so after
+clock tree synthesis each corner assumes that the top's clock arrives with
+that flop's insertion delay at that corner. The block's power grid ends on M5 and
 its signals route on M2 to M5, so the top's grid and wires pass over it on
 M6 and above. The whole design did not fit the router's memory as one block (known issues), and the
 hierarchy keeps every cell and wire of it in the layout. The block uses 50%
@@ -208,7 +209,7 @@ The following table lists the targets and the make target that measured each.
 | Worst setup slack at 320 MHz, ZMax 128, before placement             | at least 0       | +118 ps                                             | `make synth`                          |
 | Flat layout at ZMax 32: router DRC violations, every net routed      | 0                | 10,006, run stopped (missed)                        | `make pnr`                            |
 | Flat layout at ZMax 32: setup and hold slack, WC and BC              | at least 0       | not reached (missed)                                | `make pnr`                            |
-| Layout of `kvr_cnu` at ZMax 32: unrouted nets, DRC violations, slack | 0, 0, at least 0 | 6,480 global routing overflows, not routed (missed) | `make pnr`                            |
+| Layout of `kvr_cnu` at ZMax 32: unrouted nets, DRC violations, slack | 0, 0, at least 0 | 6,039 global routing overflows, stopped (missed)    | `make pnr`                            |
 | Layout of `kvr_top` with `kvr_cnu`: the same figures                 | 0, 0, at least 0 | not run (missed)                                    | `make pnr`                            |
 | Gate-level checks on the routed netlist of the top                   | pass             | not run (missed)                                    | `make gate-smoke`, `make gate-xcheck` |
 
@@ -338,36 +339,38 @@ hang.
   `-balance_levels` is obsolete in this OpenROAD (warning CTS-0132).
 
   The block's clock pin is now placed on its top edge between the macro
-  columns (`syn/kvr_cnu/pins.tcl`), where the chain keeps its place. The
-  ungated flops stay 12 buffers deep and the gated ones 6, and the flops sit
-  at 382 to 548 ps at WC (ungated 460 to 500 ps) and 227 to 355 ps at BC. The
-  macros sit at 412 to 621 ps at WC and 246 to 427 ps at BC, because four
-  of them get longer delay chains, so the sinks span 239 ps at WC and 199 ps
-  at BC. The mean insertion delay of the sinks is 465 ps at WC and 282 ps at
-  BC, and `KVR_PORT_LATENCY` is 370 ps, about halfway, so that the block's
-  inputs keep their hold margin at WC and its outputs at BC. After clock tree
-  synthesis 1,200 endpoints failed hold by up to 115 ps, the worst of them on
-  macro write pins, and the hold repair fixed every one with 4,345 buffers
-  (+20.0 ps of hold and +1,030.6 ps of setup slack after repair, flow
-  metrics of `make pnr`). The architecture was not changed, and every flop of
-  the block keeps its gating.
+  columns (`syn/kvr_cnu/pins.tcl`), where the chain keeps its place. In the
+  present layout the ungated flops sit 12 buffers deep at 461 to 509 ps at
+  WC and 267 to 306 ps at BC, the gated flops 6 or 7 deep at 388 to 531 ps
+  at WC, and the macros at 405 to 605 ps at WC and 242 to 415 ps at BC, so
+  the sinks span 217 ps at WC and 186 ps at BC around a mean insertion delay
+  of 473 ps at WC and 286 ps at BC (`make -C syn pnr-clock`). The port
+  delays follow the clock arrival at the ungated flop `chk_group_q[0]`,
+  which lies within 11 ps of that mean at WC and within 1 ps at BC. After
+  clock tree synthesis 1,064 endpoints failed hold, and the hold repair fixed
+  every one with 3,137 buffers (+20.0 ps of hold and +903.4 ps of setup
+  slack after repair at the worst corner, flow metrics of `make pnr`). A
+  bound over both corners instead, the WC latency for late data and early
+  capture and the BC latency for early data and late capture, left output
+  ports 67 ps short of hold at BC after repair. The architecture was not changed, and every
+  flop of the block keeps its gating.
 
   The first routing attempt of the block was stopped in global routing.
   After 20 of its 30 congestion iterations 3,072 gcells still overflowed
   (6,112 in all), 2,403 of them gcells without capacity over the macros,
-  where the macros block M2 to M4 and the block has no layer above M5. The
-  second attempt leaves the congestion to the detailed router
-  (`-allow_congestion` in `GLOBAL_ROUTE_ARGS` of `syn/kvr_cnu/config.mk`,
-  with 10 iterations). Its global routing routed 40,206 nets with 6,480
-  overflows (2,798 on M2, 1,135 on M3, 2,305 on M4 and 242 on M5) at 37% of
-  the routing resources. The incremental global routing after the repair of
-  the design and the detailed routing had not finished when these figures
-  were taken, so the routed figures of the block, the layout of the top with
-  the block and the gate-level checks of its routed netlist
-  (`make gate-smoke` and `make gate-xcheck` with `NETLIST=routed`) were not
-  measured, and the taking of the layout unit by unit was not started.
-  Scaled from the Kinvara-BPS layout, the block should need 12 to 14 GB in
-  the router.
+  where the macros block M2 to M4 and the block has no layer above M5. Later
+  runs leave the congestion to the detailed router (`-allow_congestion` in
+  `GLOBAL_ROUTE_ARGS` of `syn/kvr_cnu/config.mk`, with 10 iterations). In
+  the present run global routing routed 38,995 nets with 6,039 overflows
+  (2,394 on M2, 1,100 on M3, 2,264 on M4 and 281 on M5) at 38% of the
+  routing resources. The incremental global routing after the repair of the
+  design does not take `-allow_congestion`, and it stopped the run with
+  GRT-0232 (routing congestion too high) after 100 minutes of global routing
+  in all. The detailed routing was therefore not reached, so the routed
+  figures of the block, the layout of the top with the block and the
+  gate-level checks of its routed netlist (`make gate-smoke` and `make gate-xcheck` with
+  `NETLIST=routed`) were not measured, and the taking of the layout unit by
+  unit was not started.
 - Technology mapping runs without a delay target for both blocks, because the
   flow looks for the clock period in the SDC with a pattern that does not match
   its `create_clock` line, which takes the period from a variable. Both
@@ -694,7 +697,7 @@ and `frm-test`.
 |----------------------|---------------------------------------------------------------------|
 | `make frm-lint`      | Verilator `-Wall` and slang on three builds (L = 4, 2 and 8)        |
 | `make frm-elab`      | Yosys check for latches, loops, undriven and multiply driven nets   |
-| `make frm-test`      | Register header check, unit testbenches of the lane and the deskew unit, model self-tests, every top-level case checked by the reference model, and the lock time |
+| `make frm-test`      | Register header check, unit testbenches of the lane, the deskew unit and the deframer, model self-tests, every top-level case checked by the reference model, and the lock time |
 | `make frm-params`    | Builds with L = 2, L = 8 and M = 4,096, each on two cases           |
 | `make frm-perf`      | Rate, idle rows and latency at L = 4, M = 1,024 for P = 1,020, 765 and 127 |
 | `make frm-mutants`   | The one-line RTL faults of `dv/mutants/frm_mutants.tsv`             |
@@ -710,29 +713,30 @@ The following table lists the targets and the make target that measured each.
 
 | Result                                                        | Target          | Measured        | Measured by         |
 |---------------------------------------------------------------|-----------------|-----------------|---------------------|
-| Standard cells in the default build, macros apart             | at most 25,000  | 23,587          | `make frm-synth`    |
-| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,699 ps       | `make frm-synth`    |
-| Top-level runs passing, each checked by the reference model   | all             | 62 of 62        | `make frm-test`     |
+| Standard cells in the default build, macros apart             | at most 25,000  | 24,303          | `make frm-synth`    |
+| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,705 ps       | `make frm-synth`    |
+| Top-level runs passing, each checked by the reference model   | all             | 71 of 71        | `make frm-test`     |
 | First payload beat after the lanes start, worst of 36 runs    | at most 5 frame periods | 3.17 | `make frm-test` |
-| Frames at a bit error ratio of 1e-2 with no lock, alignment or frame lost | 1,000 | 1,000 | `make frm-test` (`line_errors`) |
+| Frames at a bit error ratio of 1e-2 with no lock, alignment or frame lost | 1,000 | 4,000 of 4,000 over four seeds | `make frm-test` (`line_error_rate`) |
 | Switches between random modes, both ways at once, no loss or idle row | 200 | 200 each way | `make frm-test` (`switch_many`) |
 | Beats delivered and taken per frame, idle rows, P = 1,020, 765, 127 | P, P and 0 | P, P and 0 over 11 frames each | `make frm-perf` |
 | Latency from the latest lane's word to `m_axis`               | at most 16 cycles | 8 cycles        | `make frm-perf`     |
-| Protocol models, states and time                              | pass            | 1,726,178 and 46,248 states, 85 s | `make model` |
+| Protocol models, states and time                              | pass            | 11,452,049 and 6,015,457 states, 94 s and 153 s | `make model` |
 
 The hierarchical synthesis splits the cells as below. The transmitter and
 the output FIFO give every FIFO entry its own clock gate in place of a hold
-multiplexer per bit, which took the flat figure from 29,358 to 23,587.
+multiplexer per bit, which took the flat figure from 29,358 to 23,587 before
+the deskew start rule and the stale-answer guard were added.
 
 | Unit                  | Cells  |
 |-----------------------|--------|
-| kvr_frm_lane (4)      |  6,897 |
-| kvr_frm_deframe       |  4,600 |
-| kvr_frm_tx            |  4,482 |
-| kvr_frm_csr           |  3,643 |
+| kvr_frm_lane (4)      |  6,906 |
+| kvr_frm_deframe       |  4,667 |
+| kvr_frm_tx            |  4,463 |
+| kvr_frm_csr           |  3,623 |
 | kvr_frm_egress        |  3,569 |
-| kvr_frm_deskew        |  1,372 |
-| kvr_frm_switch        |    695 |
+| kvr_frm_deskew        |  1,381 |
+| kvr_frm_switch        |    697 |
 
 ## Known issues
 
@@ -749,20 +753,33 @@ Every item below has a line and a reason.
   passed on the unchanged RTL in 536 s, but no row has been run to its end,
   because each copy rebuilds the testbench. `make frm-mutants` is therefore
   not part of `make ci` yet, and no survivor is known or waived.
-- The way out of the answered-request rule (setting TX_EN marks the last
-  request answered) is not covered by the protocol models. When the far end
-  still holds an answer to the request before the last one, a request made
-  right after TX_EN is set can take that answer, the alias that the rule
-  closes otherwise (Kinvara-FRM Design Review, finding CE-2).
-- The row-0 check drops a frame when any lane's alignment word has more than
-  3 bit errors. At a bit error ratio of 1e-2 that happens to a lane frame
-  with a probability of about 2.9e-4, so about once in 860 frames at L = 4.
-  The `line_errors` case saw no such frame in its 1,000 frames on its fixed
-  seed, so its figure holds for that seed and not as a rate.
-- When the lanes qualify for alignment while their row 0 words of one frame
-  straddle that cycle, the first attempt fails and counts one skew error,
-  then the next attempt aligns. SKEW_ERRORS therefore reads 1 after many
-  start-ups with a small skew.
+- At a bit error ratio of 1e-2 the row-0 check, with its tolerance of 6 bits,
+  drops a frame with a computed probability of 1.1e-7 at L = 4 (5.4e-8 at
+  L = 2, 2.2e-7 at L = 8), about one frame in 9,000 runs of 1,000 frames. A
+  second way of losing a frame remains: an overhead whose errors pass its
+  CRC (2.8e-5 of errored overheads) while every other lane fails its CRC
+  gives the frame an unknown mode. Computed, not measured, this loses about
+  0.011 frames in 1,000 at L = 4 and 0.064 at L = 2, so a run of 1,000
+  frames at L = 2 loses a frame about once in 50. The `line_error_rate`
+  runs (four seeds at L = 4) lost none.
+- The round trip of the link is not checked by the block. A request made
+  after TX_EN is set is protected from an answer to an older request only
+  when SWITCH_CFG.TIMEOUT covers the round trip, as the Interface
+  Specification requires of the host.
+- Reset sets TX_STATE.ANSWERED, REQ_ID 0 and no kept answer. A far end that
+  still sends an accept with ACK_ID 1 for mode m, from before the reset, would
+  match the first request after the reset if it asks for mode m. This was
+  found by reasoning and is not tested, because the specification keeps the
+  reset state as it is.
+- A request that starts while the far end sends a stale answer equal to the
+  one it will give this request ignores that answer and runs to its timeout.
+- With a skew far above the limit and the lanes spread evenly over a frame,
+  no deskew attempt may start, so SKEW_ERRORS stays 0 while RX_STATE.ALIGNED
+  stays 0. This needs L = 8 with M below 4 x DeskewDepth + 8.
+- The `reset_one_edge` case passes on the RTL before and after the guards of
+  the look-backs over several edges, because a reset at the top also clears
+  the receive enable that those properties depend on. The lane and deskew
+  unit testbenches run one-edge resets with the enable held.
 - The `late_accept` case sets a timeout of one frame, so the accept arrives
   after the timeout in most runs but not in every one. Which case the seed
   gives is not asserted.
