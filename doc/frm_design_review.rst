@@ -14,12 +14,12 @@ Kinvara-FRM Test Plan.
 =====  ==================================  ========  ==============================  ==============================
 ID     Failing case                        Severity  Fix                             Test or run
 =====  ==================================  ========  ==============================  ==============================
-FR-1   At a bit error ratio of 1e-2 an     High      The expected alignment word is  ``line_errors`` (1,000 frames
-       exact alignment match fails on 28%            accepted with up to 3 bit       at 1e-2), ``alignment_errors``
-       of lane frames, so lanes lose lock            errors. The row-0 flag comes    (3 and 4 bit errors, an
-       every 44 frames. A row-0 flag set             from the word position. A new   overhead forged with a good
-       by the match breaks alignment at              mode or countdown needs two     CRC on one lane)
-       every errored pattern, and an                 agreeing good overheads.
+FR-1   At a bit error ratio of 1e-2 an     High      The expected alignment word is  ``line_errors`` and
+       exact alignment match fails on 28%            accepted with up to 3 bit       ``line_error_rate`` (1,000
+       of lane frames, so lanes lose lock            errors. The row-0 flag comes    frames at 1e-2 each),
+       every 44 frames. A row-0 flag set             from the word position. A new   ``alignment_errors`` (6 and 7
+       by the match breaks alignment at              mode or countdown needs two     bit errors, an overhead forged
+       every errored pattern, and an                 agreeing good overheads.        with a good CRC on one lane)
        overhead that passes its CRC with
        errors changes the layout.
 FR-2   The far end restarts in             High      The alignment word is checked   ``far_reset``, ``far_toggle``,

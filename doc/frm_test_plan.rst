@@ -134,9 +134,9 @@ Case                           Stimulus and checks
                                request with the old REQ_ID and mode ignores
                                the kept accept: no frame with CD, no switch,
                                a timeout, and the far end delivers every beat
-                               once it reads again (CE-2).
+                               once it reads again (CE-6).
 ``stale_refuse_after_enable``  The same with a kept refuse: the request ends
-                               by its timeout, not at once (CE-2).
+                               by its timeout, not at once (CE-6).
 ``accept_before_timeout``      An accept read after the row 0 of the T-th
                                request frame and before the row 0 of the
                                next: the request is still running, and the
