@@ -606,10 +606,7 @@ hang.
 - The same-cycle cases find the cycle of an internal event (a slip, a pilot,
   a count or a STATUS set) through the ports of `kvr_bps_csr`, because the
   top ports do not show it. Only the first-beat writes and the counts of
-  first beats take their cycle from the ports. The interrupt level check takes
-  "in the cycle after the change" of the Interface Specification, section 7,
-  as the cycle after the edge at which a write or a strobe acts, which is the
-  reading that the RTL meets.
+  first beats take their cycle from the ports.
 - A start mark that arrives in an open burst while every credit is taken
   waits at the port until a credit returns, because the ready is computed a
   cycle ahead without the mark. The flush of the open burst starts only then.
