@@ -139,15 +139,11 @@ that machine do not represent an idle one and are not given.
 | `params`                     | 542 s          |
 | Total                        | 5,909 s        |
 
-`.ci/run` with every Kinvara-FRM target of `make ci` took 66 minutes of wall
-time on all eight cores of the machine (`JOBS=8`), on a clean clone with an
-empty HOME, with 224 minutes of user and 16 minutes of system time. Nothing
-else ran on the machine for most of it. The two testbench builds of
-`frm-test` took about 11 minutes each, one after the other. In that run
-`frm-test` passed 61 of its 62 top-level runs: `order_table_check` counted
-one refused write too few in its own expectation, which was corrected and
-then passed alone (`make -C dv/frm runs`). The earlier measurement below
-predates Kinvara-FRM.
+`.ci/run` took 35 minutes of wall time on all eight cores of the machine
+(`JOBS=8`), on a clean clone with an empty HOME, with 122 minutes of user
+and 12 minutes of system time, and nothing else running for most of it.
+Every target passed, `frm-test` with 71 of 71 top-level runs. The earlier
+measurement below predates Kinvara-FRM.
 
 `.ci/run` with every Kinvara-BPS target took 4,805 s (80 minutes) on two
 cores of the eight-core machine (`taskset -c 0,1`, so `JOBS=2`), on a clean
