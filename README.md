@@ -78,8 +78,8 @@ known issues list with their best values. The cells per lane are above the
 target, and `make pnr` has not reached a routed layout at ZMax 32, so the
 layout criteria of a release (every net routed, no router DRC violation and
 no negative slack at either corner) are not met. The `kvr_cnu` block of the
-hierarchical layout now passes clock tree synthesis and hold repair, and its
-routing had not finished (known issues).
+hierarchical layout passes clock tree synthesis and hold repair, and its
+global routing stops on congestion (known issues).
 
 ## Build and test
 
