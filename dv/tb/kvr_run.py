@@ -261,10 +261,11 @@ def command_perf(args):
     # The target holds for every frame, so the worst interval decides
     average = sum(gaps) / len(gaps)
     worst = max(gaps)
-    verdict = 'met' if worst <= PERF_TARGET else 'MISSED'
+    met = worst <= PERF_TARGET
     print(f'perf: {average:.1f} cycles per frame on average, worst {worst}, over '
-          f'{len(gaps)} back-to-back frames (target {PERF_TARGET} for every frame, {verdict})')
-    return status or (0 if worst <= PERF_TARGET else 1)
+          f'{len(gaps)} back-to-back frames (target {PERF_TARGET} for every frame, '
+          f'{"met" if met else "MISSED"})')
+    return status or (0 if met else 1)
 
 
 def main(argv=None):
