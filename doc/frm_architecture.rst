@@ -116,10 +116,17 @@ attempt waits until every counter is above ``DeskewDepth``/2, and each lane
 then starts writing at its next row 0. A legal skew keeps the row 0 words of
 one frame within ``DeskewDepth``/2 words of each other, so at that point no
 lane can be at the row 0 of a frame that another lane has not begun, and the
-lanes of an attempt start in the same frame. The wait lasts at most
-``DeskewDepth`` + 1 words and always ends before the row 0 of the next frame,
-so an attempt aligns on the first frame whose row 0 words all arrive after the
-lanes are ready, and the wait adds no frame to the lock time. When the last
+lanes of an attempt start in the same frame. With a legal skew the wait
+lasts at most ``DeskewDepth`` + 1 words and always ends before the row 0 of the
+next frame, so an attempt aligns on the first frame whose row 0 words all
+arrive after the lanes are ready, and the wait adds no frame to the lock time.
+A skew above the limit can keep some lane at or below ``DeskewDepth``/2 in
+every cycle (eight lanes spread evenly over a frame of at most 4 x
+``DeskewDepth`` + 8 words). A one-bit count of the row 0 words of physical
+lane 0 therefore starts the attempt at lane 0's second row 0 after the lanes
+qualify. A legal skew always ends the wait within that frame of lane 0, so
+only an illegal skew starts an attempt this way, and the attempt ends in a
+skew error. When the last
 lane's row 0 has been written, the skew of every lane is its write count, and
 a skew above the limit is counted and a new attempt made. Otherwise the stores
 are read together whenever every store holds a word, and a registered lane map
@@ -171,7 +178,10 @@ flops, and a request that starts while that answer names it ignores the
 answer until the far end sends a different one. After an enable with the
 last request unanswered, the timeout counter, idle between requests, counts
 the frames sent, and the first read after T frames marks the request
-answered.
+answered. Reset leaves the last request unanswered in the same wait, and a
+flop that is set by the first request after the reset keeps the answers
+that name the reset value of ``REQ_ID`` from ending it, because the
+``REQ_ID`` of the request before the reset is lost.
 
 7. Memories
 ===========

@@ -257,7 +257,12 @@ The lanes qualify for alignment in every cycle in which every lane is locked
 and the lane numbers are distinct and below L. An attempt starts in the first
 cycle, from the one in which the lanes qualify, in which the last word that
 every lane passed on before that cycle is of a row above ``DeskewDepth``/2.
-From that cycle, each lane writes its words into its own store of
+When no such cycle has come by the cycle in which physical lane 0 passes on
+its second row 0 word, counted from the cycle in which the lanes qualify, the
+attempt starts in that cycle instead. A skew within the limit always gives
+the first kind of cycle before the second, so only a skew above the limit
+starts an attempt at a row 0 of lane 0, and that attempt ends in a skew
+error. From the cycle in which an attempt starts, each lane writes its words into its own store of
 ``DeskewDepth`` words, starting with its next row 0, which can be the word of
 that cycle. A skew within the limit places the row 0 words of one frame on
 every lane within ``DeskewDepth``/2 words of each other, so the lanes of an
@@ -265,8 +270,8 @@ attempt start in the same frame. The skew of a lane is the number of words it
 has written before the last lane writes its row 0. In the cycle after a lane
 has written more than ``DeskewDepth``/2 words while another lane has not
 written its row 0, the stores are emptied with any word of that cycle,
-SKEW_ERRORS increments and a new attempt starts by the same rule from the next
-cycle. LANE_STATUS.SKEW then shows ``DeskewDepth``/2 + 1 for the lanes that
+SKEW_ERRORS increments and a new attempt starts by the same rule, with the
+row 0 words of lane 0 counted from the next cycle. LANE_STATUS.SKEW then shows ``DeskewDepth``/2 + 1 for the lanes that
 went over, and the words they had written for the others. When the lanes stop
 qualifying before alignment, the stores are emptied and nothing is counted.
 Otherwise the lanes are aligned (RX_STATE.ALIGNED). From then on, whenever
@@ -442,6 +447,13 @@ so the host must set T to at least the round trip of the link: the answer to
 a frame must be read before the row 0 of the T-th frame after it is
 transferred. With a smaller T every request times out.
 
+Reset leaves the last request unanswered, because a request sent before the
+reset can still be on the line or answered by the far end, and its REQ_ID is
+not kept. TX_STATE.ANSWERED resets to 0, and until the wait after the first
+enable ends as above, no read overhead answers the request, whatever its
+ACK_ID. The first request after a reset can therefore start only after the first
+overhead read after the row 0 of the T-th frame sent since an enable.
+
 The transmitter keeps the answer of the last read overhead (ACK, ACK_ID and
 ACK_MODE). Reset sets it to none, and neither enable clears it. An answer
 names a request when its ACK is accept or refuse and its ACK_ID and ACK_MODE
@@ -544,7 +556,7 @@ Offset      Register        Access  Reset       Description
 0x18        SWITCH          WO      \-          Switch request, reads 0
 0x1C        STATUS          W1C     0x00000000  Sticky status
 0x20        IRQ_ENABLE      RW      0x00000000  Interrupt enable per STATUS bit
-0x24        TX_STATE        RO      0x00008000  Transmit protocol state
+0x24        TX_STATE        RO      0x00000000  Transmit protocol state
 0x28        RX_STATE        RO      0x00000000  Receive state
 0x2C        PROTECT         RO      0x00000000  Protected table entries
 0x30-0x4C   MODE_TABLE[m]   RW      0x00000000  P of mode m, 0 for empty
@@ -707,7 +719,8 @@ RX_EN     Every lane returns to HUNT, and the deskew stores, LANE_STATUS, the
 ----------
 
 Reset clears every state of both directions, the counters, STATUS and
-IRQ_ENABLE, and sets every register to its reset value. While ``rst_ni`` is
+IRQ_ENABLE, and sets every register to its reset value. The last request is
+left unanswered (section 8.1). While ``rst_ni`` is
 low every ready and valid output and ``irq_o`` are 0, so no port accepts a
 transfer in reset. ``rst_ni`` must be held low for at least one rising edge of
 ``clk_i``.
