@@ -345,11 +345,8 @@ hang.
   which lies within 11 ps of that mean at WC and within 1 ps at BC. After
   clock tree synthesis 1,064 endpoints failed hold, and the hold repair fixed
   every one with 3,137 buffers (+20.0 ps of hold and +903.4 ps of setup
-  slack after repair at the worst corner, flow metrics of `make pnr`). A
-  bound over both corners instead, the WC latency for late data and early
-  capture and the BC latency for early data and late capture, left output
-  ports 67 ps short of hold at BC after repair. The architecture was not changed, and every
-  flop of the block keeps its gating.
+  slack after repair at the worst corner, flow metrics of `make pnr`). The
+  architecture is unchanged, and every flop of the block keeps its gating.
 
   The first routing attempt of the block was stopped in global routing.
   After 20 of its 30 congestion iterations 3,072 gcells still overflowed
@@ -718,8 +715,7 @@ The following table lists the targets and the make target that measured each.
 
 The hierarchical synthesis splits the cells as below. The transmitter and
 the output FIFO give every FIFO entry its own clock gate in place of a hold
-multiplexer per bit, which took the flat figure from 29,358 to 23,587 before
-the deskew start rule and the stale-answer guard were added.
+multiplexer per bit.
 
 | Unit                  | Cells  |
 |-----------------------|--------|
@@ -746,15 +742,21 @@ Every item below has a line and a reason.
   passed on the unchanged RTL in 536 s, but no row has been run to its end,
   because each copy rebuilds the testbench. `make frm-mutants` is therefore
   not part of `make ci` yet, and no survivor is known or waived.
-- At a bit error ratio of 1e-2 the row-0 check, with its tolerance of 6 bits,
-  drops a frame with a computed probability of 1.1e-7 at L = 4 (5.4e-8 at
-  L = 2, 2.2e-7 at L = 8), about one frame in 9,000 runs of 1,000 frames. A
-  second way of losing a frame remains: an overhead whose errors pass its
-  CRC (2.8e-5 of errored overheads) while every other lane fails its CRC
-  gives the frame an unknown mode. Computed, not measured, this loses about
-  0.011 frames in 1,000 at L = 4 and 0.064 at L = 2, so a run of 1,000
-  frames at L = 2 loses a frame about once in 50. The `line_error_rate`
-  runs (four seeds at L = 4) lost none.
+- At a bit error ratio of 1e-2 a frame can still be lost in two ways, whose
+  figures are computed, not measured. The row-0 check, with its tolerance of
+  6 bits, drops a frame with a probability of 1.1e-7 at L = 4 (5.4e-8 at
+  L = 2, 2.2e-7 at L = 8), from the binomial tail of more than 6 errors in a
+  32-bit word. A frame also gets an unknown mode (rule 4 of section 6.5 of
+  the Kinvara-FRM Interface Specification) when every lane but one fails its
+  overhead CRC and the one good overhead carries errors that pass the CRC and
+  change MODE or ROWS, so that it confirms no mode. The undetected error
+  patterns of the CRC-8 over the 64 overhead bits that touch MODE or ROWS,
+  counted by weight (4, 6 and above), occur with a probability of 1.9e-5 per
+  overhead. With a CRC failure probability of 0.47 for each other lane, the
+  loss is 8.0e-6 per frame at L = 4 (0.008 frames in 1,000), 1.8e-5 at
+  L = 2 (0.018 frames in 1,000, a loss in about one run of 1,000 frames in
+  56) and 8.1e-7 at L = 8. The `line_error_rate` runs, four seeds of 1,000
+  frames at L = 4, lost none.
 - The round trip of the link is not checked by the block. A request made
   after TX_EN is set is protected from an answer to an older request only
   when SWITCH_CFG.TIMEOUT covers the round trip, as the Interface
@@ -769,10 +771,10 @@ Every item below has a line and a reason.
 - With a skew far above the limit and the lanes spread evenly over a frame,
   no deskew attempt may start, so SKEW_ERRORS stays 0 while RX_STATE.ALIGNED
   stays 0. This needs L = 8 with M below 4 x DeskewDepth + 8.
-- The `reset_one_edge` case passes on the RTL before and after the guards of
-  the look-backs over several edges, because a reset at the top also clears
-  the receive enable that those properties depend on. The lane and deskew
-  unit testbenches run one-edge resets with the enable held.
+- The `reset_one_edge` case cannot detect a property that looks back over
+  several edges across a reset, because a reset at the top also clears the
+  receive enable on which those properties depend. The lane and deskew unit
+  testbenches run one-edge resets with the enable held.
 - The `late_accept` case sets a timeout of one frame, so the accept arrives
   after the timeout in most runs but not in every one. Which case the seed
   gives is not asserted.
