@@ -173,16 +173,21 @@ module kvr_frm_switch
   // unanswered, the wait ends at the first read after T frames, when the
   // frames of the request before it can no longer be on the line.
   logic wait_done;
+  logic requested_q;
 
   assign wait_done = waiting_q && frame_read && (sent_q >= ctrl_i.timeout);
 
+  // Reset starts the same wait. The REQ_ID of the request before the reset is
+  // lost, so no answer counts until a request has started since the reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answered_q <= 1'b1;
-      waiting_q  <= 1'b0;
+      answered_q  <= 1'b0;
+      waiting_q   <= 1'b1;
+      requested_q <= 1'b0;
     end else if (cmd_i.start) begin
-      answered_q <= 1'b0;
-    end else if (wait_done || (frame_read && overhead.ack_id == req_id_q
+      answered_q  <= 1'b0;
+      requested_q <= 1'b1;
+    end else if (wait_done || (requested_q && frame_read && overhead.ack_id == req_id_q
                  && (overhead.ack == AckAccept || overhead.ack == AckRefuse))) begin
       answered_q <= 1'b1;
       waiting_q  <= 1'b0;
@@ -425,6 +430,10 @@ module kvr_frm_switch
 
   a_wait_unanswered :
   assert property (disable iff (!rst_ni) waiting_q |-> !answered_q);
+
+  a_reset_wait_only :
+  assert property (disable iff (!rst_ni) !requested_q && !answered_q && !wait_done
+      |=> !answered_q);
 
   a_switch_frame :
   assert property (disable iff (!rst_ni) tx_switched |-> !fields_o.req && fields_o.cd == '0

@@ -72,7 +72,7 @@
 
 #define KVR_FRM_ID_VALUE            0x4B46524Du
 #define KVR_FRM_SWITCH_CFG_RESET    0x00001004u
-#define KVR_FRM_TX_STATE_RESET      0x00008000u
+#define KVR_FRM_TX_STATE_RESET      0x00000000u
 
 // CAP of the default build (M 1,024, L 4, depths 128, 8 and 8)
 #define KVR_FRM_CAP_DEFAULT         0x066E8400u
