@@ -89,12 +89,19 @@ module kvr_frm_deskew
   // ===========================================================================
 
   // Row of each lane's last word, saturating just above the skew limit. An
-  // attempt starts only when every lane is past the limit, where a legal
-  // skew leaves all lanes in one frame with the next row 0 still ahead.
+  // attempt starts when every lane is past the limit, where a legal skew
+  // leaves all lanes in one frame with the next row 0 still ahead.
   ptr_t   [NumLanes-1:0] lane_row_q;
   lanes_t                past_half;
   logic                  attempt_q;
   logic                  attempt;
+
+  // Lane 0's row 0 words since the stores were last emptied, counted to one.
+  // A skew above the limit can keep some lane at or below the limit in every
+  // cycle, so lane 0's second row 0 starts the attempt instead. A legal skew
+  // always takes every lane past the limit before then.
+  logic                  zero_row;
+  logic                  zero_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,7 +127,8 @@ module kvr_frm_deskew
     end
   end
 
-  assign attempt = armed && (attempt_q || &past_half);
+  assign zero_row = word_i[0].valid && word_i[0].align;
+  assign attempt  = armed && (attempt_q || &past_half || (zero_row && zero_seen_q));
 
   // ===========================================================================
   // Store pointers
@@ -208,6 +216,15 @@ module kvr_frm_deskew
       rd_ptr_q  <= rd_ptr_next;
       avail_q   <= avail_next;
       read_q    <= read && !flush;
+    end
+  end
+
+  // Lane 0 row 0 count, cleared with the stores
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_seen_q <= 1'b0;
+    end else begin
+      zero_seen_q <= !flush && (zero_seen_q || zero_row);
     end
   end
 
@@ -377,6 +394,10 @@ module kvr_frm_deskew
   assert property (read_q && enable_i && |row_flags && !(&row_flags) ##1 edges_q >= span_t'(1)
       |-> state_o.align_loss)
   else $error("kvr_frm_deskew: row with unequal row 0 flags without a loss of alignment");
+
+  SkewErrorInAttempt :
+  assert property (skew_error |-> attempt_q)
+  else $error("kvr_frm_deskew: skew error outside an attempt");
 
   SkewWithinLimit :
   assert property ($rose(aligned_q) && edges_q >= span_t'(1) |-> $past(over_limit == '0))

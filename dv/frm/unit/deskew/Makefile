@@ -23,7 +23,7 @@ BUILDS := l4_m1024_d128_macros l2_m256_d64 l8_m256_d64_macros l3_m32_d8_macros
 # Cases named <case>_s<seed>, each run in every build
 RUNS := orders_s1 skew_zero_s2 skew_limit_s3 skew_over_s4 gaps_s5 gaps_s6 \
   lock_loss_s7 number_change_s8 flag_mismatch_s9 overflow_s10 enable_s11 reset_s12 \
-  straddle_s13 reset_edge_s14
+  straddle_s13 reset_edge_s14 spread_s15
 
 CASES := $(foreach build,$(BUILDS),$(addprefix $(build)/,$(RUNS)))
 
@@ -148,7 +148,8 @@ FAULTS := \
   'row_drop:s@row_valid_q <= read_q && !flush@row_valid_q <= read_q@' \
   'retry:s@started_q <= flush ? .0 : started_q | write@started_q <= started_q | write@' \
   'skew_capture:s@skew_q <= wr_ptr_q@skew_q <= wr_ptr_next@' \
-  'attempt_start:s@assign attempt = armed \&\& (attempt_q || \&past_half);@assign attempt = armed;@'
+  'attempt_start:s@armed \&\& (attempt_q || .*);@armed;@' \
+  'lane_zero_count:s@(zero_row \&\& zero_seen_q)@zero_row@'
 
 faults:
 	@missed=0; \

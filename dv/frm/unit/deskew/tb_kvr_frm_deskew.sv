@@ -177,9 +177,11 @@ module tb_kvr_frm_deskew;
   // - Each lane keeps the row of its last word, counted from its row 0 and
   //   from 0 while it is unlocked or the unit is disabled. An attempt starts
   //   in the first qualifying cycle in which every lane's row, as it was
-  //   before the cycle, is above DeskewDepth/2, and it lasts until the stores
-  //   are emptied. Within it a lane writes from its next row 0, which may be
-  //   in the start cycle.
+  //   before the cycle, is above DeskewDepth/2, or else in the cycle of the
+  //   second row 0 of physical lane 0. Those row 0 words are counted from the
+  //   first qualifying cycle and again from the cycle after the stores are
+  //   emptied. An attempt lasts until the stores are emptied. Within it a
+  //   lane writes from its next row 0, which may be in the start cycle.
   // - The lane map is taken in the cycle of the first row 0 written.
   // - A skew error is taken as soon as a lane has written more than
   //   DeskewDepth/2 words while another has not written its row 0.
@@ -201,6 +203,7 @@ module tb_kvr_frm_deskew;
 
   bit          ref_aligned;
   bit          ref_attempt;
+  bit          ref_zero_seen;
   int unsigned ref_row     [NumLanes];
   bit          ref_started [NumLanes];
   int unsigned ref_written [NumLanes];
@@ -211,9 +214,10 @@ module tb_kvr_frm_deskew;
   expect_t     expected;
 
   function automatic void ref_empty();
-    ref_aligned = 1'b0;
-    ref_attempt = 1'b0;
-    ref_pending = 1'b0;
+    ref_aligned   = 1'b0;
+    ref_attempt   = 1'b0;
+    ref_zero_seen = 1'b0;
+    ref_pending   = 1'b0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       ref_started[lane] = 1'b0;
       ref_written[lane] = 0;
@@ -231,6 +235,8 @@ module tb_kvr_frm_deskew;
     bit      engaged;
     bit      qualified;
     bit      attempt;
+    bit      rows_above;
+    bit      lane_zero;
     bit      seen       [NumLanes];
     bit      writes     [NumLanes];
     bit      all_start;
@@ -265,12 +271,12 @@ module tb_kvr_frm_deskew;
     end
 
     // Attempt start
-    attempt = qualified;
-    if (!ref_attempt) begin
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        if (ref_row[lane] <= SkewLimit) attempt = 1'b0;
-      end
+    rows_above = 1'b1;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (ref_row[lane] <= SkewLimit) rows_above = 1'b0;
     end
+    lane_zero = word[0].valid && word[0].align;
+    attempt   = qualified && (ref_attempt || rows_above || (lane_zero && ref_zero_seen));
 
     // Events of the cycle
     all_start = !ref_aligned;
@@ -338,6 +344,7 @@ module tb_kvr_frm_deskew;
         end
       end
       if (all_start) ref_aligned = 1'b1;
+      if (lane_zero) ref_zero_seen = 1'b1;
       ref_attempt = attempt;
     end
 
@@ -485,6 +492,7 @@ module tb_kvr_frm_deskew;
   // but the enable and the reset must cost exactly one alignment.
   int unsigned lines;
   bit          straddle;
+  bit          spread;
   int unsigned skew_limit;
   bit          exact_skew;
   bit          never_aligns;
@@ -495,9 +503,15 @@ module tb_kvr_frm_deskew;
   // held lane needs to catch up
   localparam int unsigned AlignLimit = 3 * FrameWords + 14 * Depth;
 
+  // An attempt starts by lane 0's second row 0 after an error at the latest,
+  // and its first lane is over the limit DeskewDepth/2 + 1 words later
+  localparam int unsigned SpreadCycles   = 8 * FrameWords;
+  localparam int unsigned SpreadInterval = 2 * FrameWords + SkewLimit + 1;
+
   function automatic bit plan_case(string name);
     lines          = 1;
     straddle       = 1'b0;
+    spread         = 1'b0;
     skew_limit     = SkewLimit;
     exact_skew     = 1'b1;
     never_aligns   = 1'b0;
@@ -523,6 +537,7 @@ module tb_kvr_frm_deskew;
         skew_limit   = SkewLimit + 1;
         never_aligns = 1'b1;
       end
+      "spread":     spread = 1'b1;
       "gaps": begin
         skew_limit     = SkewLimit / 2;
         exact_skew     = 1'b0;
@@ -654,6 +669,50 @@ module tb_kvr_frm_deskew;
     disable_hold = 0;
   endtask
 
+  // Physical lane q late by q x M/L words
+  function automatic int unsigned spread_delay(int unsigned lane);
+    return lane * FrameWords / NumLanes;
+  endfunction
+
+  function automatic void place_spread();
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      lane_stream[lane]   = order[lane];
+      lane_number[lane]   = order[lane];
+      lane_locked[lane]   = 1'b1;
+      lane_numbered[lane] = 1'b1;
+      lane_hold[lane]     = 0;
+      lane_unlock[lane]   = 0;
+      lane_renumber[lane] = 0;
+      lane_ahead[lane]    = spread_delay(NumLanes - 1) - spread_delay(lane);
+    end
+    place_lanes(produced + longint'($urandom_range(4 * FrameWords)) + 2 * FrameWords);
+  endfunction
+
+  // Only the first lane of the attempt is over the limit, at DeskewDepth/2 + 1
+  // words, and a lane d words behind it has written DeskewDepth/2 + 1 - d
+  function automatic void check_spread_skews();
+    int unsigned first;
+    int unsigned over;
+    int unsigned behind;
+    int unsigned want;
+    first = 0;
+    over  = 0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (int'(state.skew[lane]) == SkewLimit + 1) begin
+        first = lane;
+        over++;
+      end
+    end
+    check(over == 1, $sformatf("spread lanes: %0d lanes over the limit, skew %h", over,
+                               state.skew));
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      behind = (spread_delay(lane) + FrameWords - spread_delay(first)) % FrameWords;
+      want   = (behind > SkewLimit) ? 0 : SkewLimit + 1 - behind;
+      check(int'(state.skew[lane]) == want, $sformatf(
+            "spread lanes: lane %0d skew %0d, want %0d", lane, state.skew[lane], want));
+    end
+  endfunction
+
   // With no gaps the skew of a lane is its lead over the latest lane
   function automatic void check_skews(string label);
     int unsigned low;
@@ -711,6 +770,7 @@ module tb_kvr_frm_deskew;
     int unsigned rows_before;
     int unsigned events_before;
     int unsigned losses;
+    int unsigned errors;
     string       label;
 
     random_order();
@@ -733,6 +793,21 @@ module tb_kvr_frm_deskew;
           check(first_pos == frame * FrameWords, $sformatf(
                 "%s: aligned at position %0d, want row 0 of frame %0d", label, first_pos, frame));
         end
+      end else if (spread) begin
+        disable_hold = 4;
+        place_spread();
+        run(4);
+        errors = 0;
+        repeat (SpreadCycles) begin
+          run(1);
+          if (state.skew_error === 1'b1) begin
+            errors++;
+            check_spread_skews();
+          end
+        end
+        check(aligned_cycles == 0 && rows_out == 0, "spread lanes: aligned");
+        check(errors >= SpreadCycles / SpreadInterval, $sformatf(
+              "spread lanes: %0d skew errors in %0d cycles", errors, SpreadCycles));
       end else if (never_aligns) begin
         disable_hold = 4;
         place_line();
