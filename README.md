@@ -758,19 +758,11 @@ Every item below has a line and a reason.
   56) and 8.1e-7 at L = 8. The `line_error_rate` runs, four seeds of 1,000
   frames at L = 4, lost none.
 - The round trip of the link is not checked by the block. A request made
-  after TX_EN is set is protected from an answer to an older request only
-  when SWITCH_CFG.TIMEOUT covers the round trip, as the Interface
-  Specification requires of the host.
-- Reset sets TX_STATE.ANSWERED, REQ_ID 0 and no kept answer. A far end that
-  still sends an accept with ACK_ID 1 for mode m, from before the reset, would
-  match the first request after the reset if it asks for mode m. This was
-  found by reasoning and is not tested, because the specification keeps the
-  reset state as it is.
+  after TX_EN is set or after a reset is protected from an answer to an
+  older request only when SWITCH_CFG.TIMEOUT covers the round trip, as the
+  Interface Specification requires of the host.
 - A request that starts while the far end sends a stale answer equal to the
   one it will give this request ignores that answer and runs to its timeout.
-- With a skew far above the limit and the lanes spread evenly over a frame,
-  no deskew attempt may start, so SKEW_ERRORS stays 0 while RX_STATE.ALIGNED
-  stays 0. This needs L = 8 with M below 4 x DeskewDepth + 8.
 - The `reset_one_edge` case cannot detect a property that looks back over
   several edges across a reset, because a reset at the top also clears the
   receive enable on which those properties depend. The lane and deskew unit
