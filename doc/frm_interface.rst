@@ -258,25 +258,26 @@ and the lane numbers are distinct and below L. An attempt starts in the first
 cycle, from the one in which the lanes qualify, in which the last word that
 every lane passed on before that cycle is of a row above ``DeskewDepth``/2.
 When no such cycle has come by the cycle in which physical lane 0 passes on
-its second row 0 word, counted from the cycle in which the lanes qualify, the
-attempt starts in that cycle instead. A skew within the limit always gives
-the first kind of cycle before the second, so only a skew above the limit
-starts an attempt at a row 0 of lane 0, and that attempt ends in a skew
-error. From the cycle in which an attempt starts, each lane writes its words into its own store of
-``DeskewDepth`` words, starting with its next row 0, which can be the word of
-that cycle. A skew within the limit places the row 0 words of one frame on
-every lane within ``DeskewDepth``/2 words of each other, so the lanes of an
-attempt start in the same frame. The skew of a lane is the number of words it
-has written before the last lane writes its row 0. In the cycle after a lane
-has written more than ``DeskewDepth``/2 words while another lane has not
-written its row 0, the stores are emptied with any word of that cycle,
-SKEW_ERRORS increments and a new attempt starts by the same rule, with the
-row 0 words of lane 0 counted from the next cycle. LANE_STATUS.SKEW then shows ``DeskewDepth``/2 + 1 for the lanes that
-went over, and the words they had written for the others. When the lanes stop
-qualifying before alignment, the stores are emptied and nothing is counted.
-Otherwise the lanes are aligned (RX_STATE.ALIGNED). From then on, whenever
-every store holds a word, one word leaves each store in the same cycle and the
-row is passed on in the order of the lane numbers.
+its second row 0 word, counted from the first qualifying cycle after the
+stores were last emptied, the attempt starts in that cycle instead. A skew
+within the limit always gives the first kind of cycle before the second, so
+only a skew above the limit starts an attempt at a row 0 of lane 0, and that
+attempt ends in a skew error. From the cycle in which an attempt starts, each
+lane writes its words into its own store of ``DeskewDepth`` words, starting
+with its next row 0, which can be the word of that cycle. A skew within the
+limit places the row 0 words of one frame on every lane within
+``DeskewDepth``/2 words of each other, so the lanes of an attempt start in the
+same frame. The skew of a lane is the number of words it has written before
+the last lane writes its row 0. In the cycle after a lane has written more
+than ``DeskewDepth``/2 words while another lane has not written its row 0, the
+stores are emptied with any word of that cycle, SKEW_ERRORS increments and a
+new attempt starts by the same rule from the next cycle. LANE_STATUS.SKEW then
+shows ``DeskewDepth``/2 + 1 for the lanes that went over, and the words they
+had written for the others. When the lanes stop qualifying before alignment,
+the stores are emptied and nothing is counted, even in the cycle of a skew
+error. Otherwise the lanes are aligned (RX_STATE.ALIGNED). From then on,
+whenever every store holds a word, one word leaves each store in the same
+cycle and the row is passed on in the order of the lane numbers.
 
 The row 0 flag of every stored word comes from the lane's word count, never
 from a pattern match. Alignment is lost when a row leaves with the row 0 flag
@@ -449,10 +450,10 @@ transferred. With a smaller T every request times out.
 
 Reset leaves the last request unanswered, because a request sent before the
 reset can still be on the line or answered by the far end, and its REQ_ID is
-not kept. TX_STATE.ANSWERED resets to 0, and until the wait after the first
-enable ends as above, no read overhead answers the request, whatever its
-ACK_ID. The first request after a reset can therefore start only after the first
-overhead read after the row 0 of the T-th frame sent since an enable.
+not kept. TX_STATE.ANSWERED resets to 0, and until the wait of an enable ends
+as above, no read overhead answers the request, whatever its ACK_ID. The first
+request after a reset can therefore start only after the first overhead read
+after the row 0 of the T-th frame sent since an enable.
 
 The transmitter keeps the answer of the last read overhead (ACK, ACK_ID and
 ACK_MODE). Reset sets it to none, and neither enable clears it. An answer

@@ -868,28 +868,30 @@ class Receiver:
             for run, (span_start, span_end, offset) in zip(runs, spans):
                 after = int(np.searchsorted(run.cycles, start, 'left'))
                 steps = max(0, -(-(after - span_start) // frame_words))
-                head = span_start + steps * frame_words
-                if head >= min(span_end, len(run.words)):
-                    return
-                heads.append(head)
-            last_head = max(int(run.cycles[head]) for run, head in zip(runs, heads))
-            if last_head >= off_cycle:
-                return
+                heads.append(span_start + steps * frame_words)
+            ends = [min(span_end, len(run.words)) for run, (_, span_end, _) in zip(runs, spans)]
+            last_head = max(int(run.cycles[head]) if head < end else never
+                            for run, head, end in zip(runs, heads, ends))
 
             # A lane that has written more than half a store before the last
             # lane's row 0 ends the attempt in the next cycle, which empties
             # the stores with any row 0 of that cycle, and the retry starts
             # after it, so lanes split across two frames pair up next time.
+            # This holds also when the last lane's row 0 comes only after the
+            # lanes stop qualifying or the trace ends.
             limit = cfg.deskew_depth // 2
-            overrun = min((int(run.cycles[head + limit]) for run, head in zip(runs, heads)
-                           if head + limit < len(run.cycles)), default=never)
-            if overrun < last_head:
-                self.events['skew'].append(Event(overrun, overrun + EVENT_MARGIN))
+            overrun = min((int(run.cycles[head + limit]) for run, head, end
+                           in zip(runs, heads, ends) if head + limit < end), default=never)
+            if overrun < min(last_head, off_cycle):
+                self.events['skew'].append(Event(overrun, overrun + EVENT_MARGIN,
+                                                 optional=overrun + 2 >= off_cycle))
                 for lane, (run, head) in enumerate(zip(runs, heads)):
                     written = int(np.searchsorted(run.cycles, overrun, 'right')) - head
                     self.skews[lane].set(overrun, max(written, 0))
                 start = overrun + 2
                 continue
+            if last_head >= off_cycle:
+                return
             skews = [int(np.searchsorted(run.cycles, last_head, 'left')) - head
                      for run, head in zip(runs, heads)]
             for lane, skew in enumerate(skews):
@@ -953,11 +955,22 @@ class Receiver:
 
     def _attempt_start(self, runs, spans, start, off_cycle):
         """First cycle from start in which the last word of every lane is of a
-        row above DeskewDepth/2, or None when the lanes stop qualifying first."""
+        row above DeskewDepth/2, or else the cycle in which physical lane 0
+        passes on its second row 0 from start. None when the lanes stop
+        qualifying first."""
         frame_words = self.cfg.frame_words
         half = self.cfg.deskew_depth // 2
+        never = np.iinfo(np.int64).max
+
+        # Second row 0 of physical lane 0
+        run, (span_start, span_end, _) = runs[0], spans[0]
+        after = max(int(np.searchsorted(run.cycles, start, 'left')), span_start)
+        second = span_start + (-(-(after - span_start) // frame_words) + 1) * frame_words
+        fallback = int(run.cycles[second]) if second < min(span_end, len(run.words)) else never
+
+        # Row rule
         cycle = start
-        while cycle < off_cycle:
+        while cycle < min(off_cycle, fallback):
             later = cycle
             for run, (span_start, span_end, _) in zip(runs, spans):
                 last = int(np.searchsorted(run.cycles, cycle, 'left')) - 1
@@ -966,12 +979,13 @@ class Receiver:
                     continue
                 needed = span_start + half + 1 if last < span_start else last + half + 1 - row
                 if needed >= min(span_end, len(run.words)):
-                    return None
+                    later = never
+                    break
                 later = max(later, int(run.cycles[needed]) + 1)
             if later == cycle:
                 return cycle
             cycle = later
-        return None
+        return fallback if fallback < off_cycle else None
 
     # -------------------------------------------------------------------------
     # Frame checks, mode and delivery
@@ -1654,18 +1668,19 @@ class HostCheck:
         return bool(self.host.ctrl.at(cycle) & 1)
 
     def answered(self, cycle):
-        """(possible, sure) that the last request was answered by a cycle."""
+        """(possible, sure) that the last request was answered by a cycle.
+
+        The trace starts in reset, and a reset leaves the last request
+        unanswered with no read able to answer it until a wait ends."""
         host = self.host
         begin = max([reset for reset in host.resets if reset <= cycle], default=-1)
         requests = [write for write, _ in host.switches if begin <= write < cycle]
-        if not requests:
-            return True, True
-        start = requests[-1]
+        start = requests[-1] if requests else begin
+        possible = sure = False
 
         # REQ_ID of the request, counted from the last reset
         req_id = len(requests) & 1
-        possible = sure = False
-        for read in self.receiver.reads:
+        for read in self.receiver.reads if requests else []:
             item = read.overhead
             if item.ack == ACK_NONE or item.ack_id != req_id or read.late <= start:
                 continue
@@ -1674,8 +1689,9 @@ class HostCheck:
             if read.early > start and read.late < cycle:
                 sure = True
 
-        # An enable after the request answers it from the first read after
-        # the row 0 of its T-th frame, unless TX_EN is cleared before that read
+        # An enable after the request or reset answers it from the first read
+        # after the row 0 of its T-th frame, unless TX_EN is cleared before
+        # that read
         for number, (first, last) in enumerate(host.tx_periods()):
             if not start < first - 1 < cycle:
                 continue
@@ -1998,7 +2014,8 @@ class SwitchProtocol:
         self.sent = 0
         self.mode = 0
         self.switch_next = False
-        self.answered = True
+        self.answered = False
+        self.after_reset = True
         self.kept = (ACK_NONE, 0, 0)
         self.stale = None
         self.waited = None
@@ -2040,7 +2057,10 @@ class SwitchProtocol:
         any row 0 transfer of the same cycle."""
         if self.waited is not None and timeout is not None and self.waited >= timeout:
             self.answered = True
-        if ack != ACK_NONE and ack_id == self.req_id:
+            self.after_reset = False
+
+        # The REQ_ID of the request before a reset is lost
+        if ack != ACK_NONE and ack_id == self.req_id and not self.after_reset:
             self.answered = True
         if self.answered:
             self.waited = None

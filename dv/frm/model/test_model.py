@@ -190,11 +190,20 @@ def table_with(**entries):
     return table
 
 
+def waited_protocol(mode=1, timeout=1):
+    """A protocol out of reset whose wait after the first enable has ended."""
+    protocol = km.SwitchProtocol()
+    protocol.start(mode)
+    for _ in range(timeout):
+        protocol.frame(timeout)
+    protocol.answer(km.ACK_NONE, 0, 0, 4, timeout)
+    return protocol
+
+
 @test
 def protocol_accept_and_countdown():
     table = table_with(m1=100, m2=50)
-    protocol = km.SwitchProtocol()
-    protocol.start(1)
+    protocol = waited_protocol()
     assert protocol.frame(16) == (1, 0, 0, 0, 0, 0)
     assert not protocol.request(1, table, True)
     assert not protocol.request(3, table, True)
@@ -214,8 +223,7 @@ def protocol_accept_and_countdown():
 @test
 def protocol_refuse_timeout_and_stale_accept():
     table = table_with(m1=100, m2=50, m4=20)
-    protocol = km.SwitchProtocol()
-    protocol.start(1)
+    protocol = waited_protocol()
     assert protocol.request(2, table, True)
     protocol.frame(3)
     protocol.answer(km.ACK_REFUSE, 1, 2, 4)
@@ -236,8 +244,7 @@ def protocol_refuse_timeout_and_stale_accept():
 @test
 def protocol_waits_for_the_answer():
     table = table_with(m1=100, m2=50, m4=20)
-    protocol = km.SwitchProtocol()
-    protocol.start(1)
+    protocol = waited_protocol()
     assert protocol.answered and protocol.request(2, table, True) and not protocol.answered
     for _ in range(5):
         protocol.frame(3)
@@ -270,8 +277,7 @@ def protocol_waits_for_the_answer():
 def protocol_ignores_a_stale_answer():
     table = table_with(m1=101, m3=303, m4=404)
     for kind in (km.ACK_ACCEPT, km.ACK_REFUSE):
-        protocol = km.SwitchProtocol()
-        protocol.start(1)
+        protocol = waited_protocol()
 
         # Request A times out before the far end's answer arrives
         assert protocol.request(4, table, True) and protocol.req_id == 1
@@ -307,8 +313,7 @@ def protocol_ignores_a_stale_answer():
         assert protocol.failed == 3 and protocol.answered
 
     # Another answer in between ends the staleness
-    protocol = km.SwitchProtocol()
-    protocol.start(1)
+    protocol = waited_protocol()
     protocol.kept = (km.ACK_ACCEPT, 1, 4)
     assert protocol.request(4, table, True) and protocol.stale == (km.ACK_ACCEPT, 1, 4)
     protocol.answer(km.ACK_ACCEPT, 1, 4, 2, 4)
@@ -316,6 +321,71 @@ def protocol_ignores_a_stale_answer():
     protocol.answer(km.ACK_NONE, 1, 4, 2, 4)
     protocol.answer(km.ACK_ACCEPT, 1, 4, 2, 4)
     assert protocol.state == km.TX_COUNTDOWN
+
+
+@test
+def protocol_waits_after_reset():
+    table = table_with(m1=101, m4=404)
+    for ack_id in (0, 1):
+        # No answer counts before the wait after the first enable ends
+        protocol = km.SwitchProtocol()
+        assert not protocol.answered and not protocol.request(4, table, False)
+        protocol.start(1)
+        for kind in (km.ACK_ACCEPT, km.ACK_REFUSE, km.ACK_ACCEPT):
+            assert not protocol.request(4, table, True)
+            protocol.answer(kind, ack_id, 4, 2, 3)
+            assert not protocol.answered, (ack_id, kind)
+            protocol.frame(3)
+        protocol.answer(km.ACK_ACCEPT, ack_id, 4, 2, 3)
+        assert protocol.answered and protocol.request(4, table, True)
+
+        # TX_EN cleared before the wait ends starts it anew
+        protocol = km.SwitchProtocol()
+        protocol.start(1)
+        for _ in range(2):
+            protocol.frame(3)
+        protocol.stop()
+        protocol.answer(km.ACK_ACCEPT, ack_id, 4, 2, 3)
+        protocol.start(1)
+        for _ in range(2):
+            protocol.frame(3)
+            protocol.answer(km.ACK_REFUSE, ack_id, 4, 2, 3)
+        assert not protocol.answered and not protocol.request(4, table, True)
+        protocol.frame(3)
+        protocol.answer(km.ACK_NONE, ack_id, 4, 2, 3)
+        assert protocol.answered
+
+    # The far end repeats its accept of the request before the reset, which
+    # is stale for the first request after it
+    protocol = km.SwitchProtocol()
+    protocol.start(1)
+    for _ in range(10):
+        protocol.answer(km.ACK_ACCEPT, 1, 4, 2, 10)
+        protocol.frame(10)
+    protocol.answer(km.ACK_ACCEPT, 1, 4, 2, 10)
+    assert protocol.request(4, table, True) and protocol.req_id == 1
+    sent = []
+    for _ in range(11):
+        protocol.answer(km.ACK_ACCEPT, 1, 4, 2, 10)
+        sent.append(protocol.frame(10))
+    assert [item[1] for item in sent] == [1] * 10 + [0] and not any(item[5] for item in sent)
+    assert protocol.tx_switches == 0 and protocol.failed == 1
+
+    # A kept refuse does not end it either, and the far end's new accept starts
+    # the countdown
+    protocol = km.SwitchProtocol()
+    protocol.start(1)
+    for _ in range(10):
+        protocol.answer(km.ACK_REFUSE, 1, 4, 2, 10)
+        protocol.frame(10)
+    protocol.answer(km.ACK_REFUSE, 1, 4, 2, 10)
+    assert protocol.request(4, table, True)
+    protocol.answer(km.ACK_REFUSE, 1, 4, 2, 10)
+    sent = [protocol.frame(10)]
+    protocol.answer(km.ACK_ACCEPT, 1, 4, 2, 10)
+    sent += [protocol.frame(10) for _ in range(3)]
+    assert [item[5] for item in sent] == [0, 2, 1, 0] and sent[-1][0] == 4, sent
+    assert protocol.tx_switches == 1 and protocol.failed == 0
 
 
 def run_protocol_check(overheads, reads, switches, start_mode=1, table=None, switch_cfg=0x0302):
@@ -545,6 +615,80 @@ def deskew_starts_every_lane_in_one_frame():
         assert receiver.deliveries and len(receiver.deliveries[0].data) >= 200 * 6, enable
         skews = [timeline.values[-1] for timeline in receiver.aligned_skews]
         assert sorted(skews) == [0, 0, 0, 32], (enable, skews)
+
+
+def spread(cfg, skews, offsets, permutation, enable=0, frames=12, seed=1, end=None):
+    """Receiver of a mode 1 stream with per-lane skews, enabled in a given cycle,
+    over the words received before an optional end cycle."""
+    rng = np.random.default_rng(seed)
+    payload = cfg.data_rows * 3 // 5
+    table, client, cycles, rows, kinds = transmit(cfg, cfg.frame_words * frames, payload, 1, rng)
+    setup = ks.LineSetup(offsets=offsets, skews=skews, permutation=permutation)
+    records = [record for record in ks.apply_line(cfg, setup, cycles, rows, rng)
+               if end is None or record[0] < end]
+    host = km.HostState(cfg)
+    host.table[1].set(0, payload)
+    host.ctrl.set(enable, 2)
+    line = np.array([record[0] for record in records], np.int64)
+    masks = np.array([record[1] for record in records], np.int64)
+    words = np.array([record[2] for record in records], np.uint32).reshape(-1, cfg.lanes)
+    return km.Receiver(cfg, host).run(line, masks, words, int(line[-1]) + 1), client
+
+
+@test
+def lanes_spread_over_a_frame_count_skew_errors():
+    for frame_words, depth in ((512, 128), (256, 64)):
+        cfg = km.FrmConfig(8, frame_words, depth, 8, 8)
+        half = depth // 2
+        step = frame_words // cfg.lanes
+        permutation = [5, 2, 7, 0, 3, 6, 1, 4]
+        receiver, _ = spread(cfg, [step * lane for lane in range(8)], [12] * 8, permutation)
+        for lane, runs in enumerate(receiver.lanes):
+            assert runs[0].states.values[-1][0] == km.LOCKED, (frame_words, lane)
+            assert runs[0].numbers.values[-1] == permutation.index(lane), (frame_words, lane)
+
+        # The attempt starts at a row 0 of lane 0, which goes over after
+        # DeskewDepth/2 + 1 words while lane 1 has written only its row 0.
+        # The next one waits for lane 0's second row 0 after the error.
+        errors = sure(receiver.events['skew'])
+        assert len(errors) >= 3 and len(errors) == len(receiver.events['skew']), frame_words
+        starts = [event.early for event in errors]
+        assert np.all(np.diff(starts) == 2 * frame_words), (frame_words, starts)
+        for cycle in starts:
+            skews = [receiver.skews[lane].at(cycle) for lane in range(8)]
+            assert skews == [half + 1, 1] + [0] * 6, (frame_words, cycle, skews)
+        assert receiver.aligned.values == [False] and not receiver.deliveries, frame_words
+
+        # Lane 0 goes over even when the trace ends before the last row 0
+        receiver, _ = spread(cfg, [step * lane for lane in range(8)], [12] * 8, permutation,
+                             end=starts[-1] + 8)
+        assert [event.early for event in sure(receiver.events['skew'])] == starts, frame_words
+
+        # One lane late by more than the limit, found by the row rule. The
+        # retries go over on the early lanes and on the late one in turn.
+        late = [0] * 8
+        late[3] = half + depth // 4 + 4
+        receiver, _ = spread(cfg, late, [12] * 8, permutation)
+        errors = sure(receiver.events['skew'])
+        starts = [event.early for event in errors]
+        assert len(errors) >= 6 and not receiver.deliveries, frame_words
+        assert set(np.diff(starts)) == {late[3], frame_words - late[3]}, (frame_words, starts)
+        for index, cycle in enumerate(starts):
+            skews = [receiver.skews[lane].at(cycle) for lane in range(8)]
+            expected = [0 if (lane == 3) == (index % 2 == 0) else half + 1 for lane in range(8)]
+            assert skews == expected, (frame_words, index, skews)
+
+        # A skew at the limit aligns from any enable cycle with no error
+        skews = [round(half * lane / 7) for lane in range(8)]
+        offsets = [3, 31, 0, 17, 8, 22, 5, 12]
+        for enable in range(0, frame_words, frame_words // 16 + 5):
+            receiver, client = spread(cfg, skews, offsets, permutation, enable, seed=enable)
+            assert not receiver.events['skew'], (frame_words, enable)
+            shown = [receiver.aligned_skews[lane].values[-1] for lane in range(8)]
+            assert shown == [half - skew for skew in skews], (frame_words, enable, shown)
+            data, user = delivered(receiver)
+            assert len(data) >= 4 * (cfg.data_rows * 3 // 5), (frame_words, enable)
+            assert contiguous_in(data, client) and not np.any(user & km.USER_LOSS)
 
 
 @test
@@ -853,27 +997,30 @@ def register_rules():
 def switch_refused_until_answered():
     cfg = km.FrmConfig(4, 256, 64, 8, 8)
     setup = [access(2, True, km.REG_MODE_TABLE + 4, 60), access(4, True, km.REG_MODE_TABLE + 8, 30),
-             access(6, True, km.REG_START_MODE, 1), access(8, True, km.REG_CTRL, 1),
-             access(100, True, km.REG_SWITCH, 2)]
+             access(5, True, km.REG_SWITCH_CFG, 0x0101), access(6, True, km.REG_START_MODE, 1),
+             access(8, True, km.REG_CTRL, 1), access(100, True, km.REG_SWITCH, 2)]
 
+    # The wait after the first enable ends at the read at 40, after the row 0 at 20
     def run(accesses, reads=(), rows=()):
         host = km.apply_host(cfg, setup + accesses)
         receiver = km.Receiver(cfg, host)
-        receiver.reads = [km.ReadOverhead(cycle, cycle + 10, item) for cycle, item in reads]
+        receiver.reads = [km.ReadOverhead(cycle, cycle + 10, item)
+                          for cycle, item in [(40, oh(0))] + list(reads)]
         transmit = km.TransmitCheck(cfg, host, receiver)
-        transmit.frames = [km.TxFrame(1, row, oh(index, req_id=1), True)
-                           for index, row in enumerate(rows)]
+        transmit.frames = [km.TxFrame(0, 20, oh(0), True)]
+        transmit.frames += [km.TxFrame(1, row, oh(index, req_id=1), True)
+                            for index, row in enumerate(rows)]
         check = km.HostCheck(cfg, host, receiver, transmit)
         check.writes(setup + accesses)
         check.reads([item for item in accesses if not item.write])
 
-    run([access(200, True, km.REG_SWITCH, 2, 2), access(210, False, km.REG_TX_STATE, 0)])
+    run([access(200, True, km.REG_SWITCH, 2, 2), access(210, False, km.REG_TX_STATE, 0x0A11)])
     expect_mismatch(lambda: run([access(200, True, km.REG_SWITCH, 2)]), 'resp expected 2')
-    expect_mismatch(lambda: run([access(210, False, km.REG_TX_STATE, 0x8000)]), 'ANSWERED')
+    expect_mismatch(lambda: run([access(210, False, km.REG_TX_STATE, 0x8A11)]), 'ANSWERED')
 
     # An answer with the request's ACK_ID answers it
     refuse = oh(0, ack=km.ACK_REFUSE, ack_id=1, ack_mode=2)
-    run([access(300, True, km.REG_SWITCH, 2), access(290, False, km.REG_TX_STATE, 0x8000)],
+    run([access(300, True, km.REG_SWITCH, 2), access(290, False, km.REG_TX_STATE, 0x8A11)],
         [(250, refuse)])
     stale = oh(0, ack=km.ACK_ACCEPT, ack_id=0, ack_mode=2)
     expect_mismatch(lambda: run([access(300, True, km.REG_SWITCH, 2)], [(250, stale)]),
@@ -900,6 +1047,65 @@ def switch_refused_until_answered():
     run(cleared + [access(500, False, km.REG_TX_STATE, 0)], [(440, plain)], rows[:3])
     expect_mismatch(lambda: run(cleared + [access(500, False, km.REG_TX_STATE, 0x8000)],
                                 [(440, plain)], rows[:3]), 'ANSWERED')
+
+
+@test
+def switch_refused_after_reset():
+    cfg = km.FrmConfig(4, 256, 64, 8, 8)
+
+    def setup(first):
+        return [access(first, True, km.REG_MODE_TABLE + 4, 60),
+                access(first + 2, True, km.REG_MODE_TABLE + 8, 30),
+                access(first + 4, True, km.REG_START_MODE, 1),
+                access(first + 6, True, km.REG_SWITCH_CFG, 0x0302),
+                access(first + 8, True, km.REG_CTRL, 1)]
+
+    # Row 0 every 256 cycles from the enable, so with T = 3 the wait ends at
+    # the first read after the row 0 at enable + 522
+    def run(accesses, reads, resets=(), enables=(10,)):
+        writes = [item for first in enables for item in setup(first - 8)]
+        host = km.apply_host(cfg, writes + accesses, resets)
+        receiver = km.Receiver(cfg, host)
+        receiver.reads = [km.ReadOverhead(cycle, cycle + 10, item) for cycle, item in reads]
+        transmit = km.TransmitCheck(cfg, host, receiver)
+        transmit.frames = [km.TxFrame(period, first + 10 + 256 * index, oh(index), True)
+                           for period, first in enumerate(enables) for index in range(4)]
+        check = km.HostCheck(cfg, host, receiver, transmit)
+        check.writes(writes + accesses)
+        check.reads([item for item in accesses if not item.write])
+
+    refused = [access(12, True, km.REG_SWITCH, 2, 2), access(450, True, km.REG_SWITCH, 2, 2),
+               access(452, False, km.REG_TX_STATE, 0x0001)]
+    for ack_id in (0, 1):
+        early = [(300, oh(0, ack=km.ACK_ACCEPT, ack_id=ack_id, ack_mode=2)),
+                 (400, oh(0, ack=km.ACK_REFUSE, ack_id=ack_id, ack_mode=2))]
+        run(refused, early)
+        run(refused + [access(545, False, km.REG_TX_STATE, 0x0001),
+                       access(600, True, km.REG_SWITCH, 2),
+                       access(590, False, km.REG_TX_STATE, 0x8001)], early + [(560, oh(0))])
+        expect_mismatch(lambda: run([access(12, True, km.REG_SWITCH, 2)], early), 'resp expected 2')
+        expect_mismatch(lambda: run([access(450, True, km.REG_SWITCH, 2)], early),
+                        'resp expected 2')
+        for cycle in (452, 545):
+            expect_mismatch(lambda: run([access(cycle, False, km.REG_TX_STATE, 0x8001)],
+                                        early + [(560, oh(0))]), 'ANSWERED')
+        expect_mismatch(lambda: run([access(600, True, km.REG_SWITCH, 2, 2)],
+                                    early + [(560, oh(0))]), 'resp expected 0')
+
+        # A reset forgets the answered request before it, and the far end's
+        # answers to that request answer nothing
+        request = access(600, True, km.REG_SWITCH, 2)
+        answers = [(560, oh(0)), (700, oh(0, ack=km.ACK_ACCEPT, ack_id=1, ack_mode=2))]
+        after = [(1000, oh(0, ack=km.ACK_ACCEPT, ack_id=ack_id, ack_mode=2)),
+                 (1300, oh(0, ack=km.ACK_REFUSE, ack_id=ack_id, ack_mode=2))]
+        twice = dict(resets=[900], enables=(10, 920))
+        run([request, access(922, True, km.REG_SWITCH, 2, 2),
+             access(1350, True, km.REG_SWITCH, 2, 2), access(1352, False, km.REG_TX_STATE, 0x0001),
+             access(1500, True, km.REG_SWITCH, 2)], answers + after + [(1460, oh(0))], **twice)
+        expect_mismatch(lambda: run([request, access(922, True, km.REG_SWITCH, 2)],
+                                    answers + after, **twice), 'resp expected 2')
+        expect_mismatch(lambda: run([request, access(1352, False, km.REG_TX_STATE, 0x8001)],
+                                    answers + after, **twice), 'ANSWERED')
 
 
 @test
