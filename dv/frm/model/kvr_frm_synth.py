@@ -101,9 +101,15 @@ class SynthInstance:
     host: list = field(default_factory=list)
     client: list = field(default_factory=list)
     line_tx: list = field(default_factory=list)
+    overheads: dict = field(default_factory=dict)
 
     def __post_init__(self):
         self.tx = km.Transmitter(self.cfg)
+
+    def restart(self):
+        """The same instance out of reset."""
+        return SynthInstance(self.name, self.cfg, self.writes, self.client_rate, self.ready_rate,
+                             self.poll)
 
     def serve(self, cycle, addr, data):
         """A host write: its response now, its effect at the end of the cycle."""
@@ -192,25 +198,51 @@ class SynthInstance:
 # Case
 # =============================================================================
 
-def run_case(folder, cfg, cycles, instances, lines, seed, read_delay=None, extra_meta=None):
-    """Simulates the transmitters, the line and the receivers and writes the traces.
+# Cycles from the deskew output of overhead row 3 to its read
+READ_LATENCY = 2
 
-    lines maps (source, sink) names to a LineSetup.
-    """
-    rng = np.random.default_rng(seed)
-    names = [instance.name for instance in instances]
+# Passes before the reads must have settled
+READ_PASSES = 6
+
+
+@dataclass
+class Pass:
+    instances: list
+    received: dict
+    receivers: dict
+
+
+def row_arrivals(cfg, setup, records, count):
+    """Cycle in which the last bit of each of count transmitted rows was on
+    the line, the latest over the lanes, or -1 for a row not yet received."""
+    offsets = setup.offsets or [0] * cfg.lanes
+    cycles = np.array([record[0] for record in records], dtype=np.int64)
+    masks = np.array([record[1] for record in records], dtype=np.int64)
+    arrivals = np.zeros(count, dtype=np.int64)
+    received = np.ones(count, dtype=bool)
+    for physical in range(cfg.lanes):
+        words = cycles[(masks >> physical & 1).astype(bool)]
+        index = (offsets[physical] + 32 * np.arange(count) + 31) // 32
+        received &= index < len(words)
+        if len(words):
+            arrivals = np.maximum(arrivals, words[np.minimum(index, len(words) - 1)])
+    return np.where(received, arrivals, -1)
+
+
+def simulate(cfg, cycles, templates, lines, seed, schedule):
+    """One pass of the transmitters, the line and the receivers, with the far
+    overheads read in the cycles that the schedule gives."""
+    instances = [template.restart() for template in templates]
     by_name = {instance.name: instance for instance in instances}
-    if read_delay is None:
-        read_delay = max(max(line.skews or [0]) + line.delay for line in lines.values()) + 8
-    far = {source: sink for source, sink in lines}
-    reads = {}
+    clients = [np.random.default_rng([seed, 0, index]) for index in range(len(instances))]
+    readies = [np.random.default_rng([seed, 1, index]) for index in range(len(instances))]
 
     for cycle in range(cycles):
         # A read comes before the writes and row transfers of its cycle, as
         # the specification orders it against a SWITCH write and a row 0
-        for sink, overhead in reads.pop(cycle, []):
-            by_name[sink].read_overhead(overhead)
-        for instance in instances:
+        for sink, source, row in schedule.get(cycle, ()):
+            by_name[sink].read_overhead(by_name[source].overheads[row])
+        for instance, client, ready in zip(instances, clients, readies):
             effect = None
             if cycle in instance.writes:
                 addr, data = instance.writes[cycle]
@@ -219,36 +251,34 @@ def run_case(folder, cfg, cycles, instances, lines, seed, read_delay=None, extra
                 state = instance.tx_state()
                 instance.host.append(f'{cycle} R {km.REG_TX_STATE:02x} {state:08x} 0')
             pushed = None
-            if instance.tx.tready and rng.random() < instance.client_rate:
-                pushed = rng.integers(0, 1 << 32, cfg.lanes, dtype=np.uint64).astype(np.uint32)
+            if instance.tx.tready and client.random() < instance.client_rate:
+                pushed = client.integers(0, 1 << 32, cfg.lanes, dtype=np.uint64).astype(np.uint32)
                 instance.client.append(f'{cycle} {km.beat_text(pushed)}')
             row = instance.tx.present()
-            if row is not None and rng.random() < instance.ready_rate:
+            if row is not None and ready.random() < instance.ready_rate:
                 number = instance.tx.row
                 kind, mode, words = instance.tx.transfer(instance.table, instance.answer,
                                                          instance.switch_cfg)
                 instance.line_tx.append((cycle, kind, mode, words.copy()))
                 if number == 3:
-                    reads.setdefault(cycle + read_delay, []).append(
-                        (far[instance.name], instance.tx.overhead))
+                    instance.overheads[len(instance.line_tx) - 1] = instance.tx.overhead
             instance.tx.end_cycle(pushed)
             instance.apply(effect)
 
-    os.makedirs(folder, exist_ok=True)
+    # Line
     received = {}
-    for (source, sink), setup in lines.items():
+    for index, ((source, sink), setup) in enumerate(lines.items()):
         tx = by_name[source].line_tx
         tx_cycles = np.array([item[0] for item in tx], dtype=np.int64)
         tx_rows = np.array([item[3] for item in tx], dtype=np.uint32).reshape(-1, cfg.lanes)
-        received[sink] = apply_line(cfg, setup, tx_cycles, tx_rows, rng)
+        records = apply_line(cfg, setup, tx_cycles, tx_rows,
+                             np.random.default_rng([seed, 2, index]))
+        received[sink] = (source, setup, records)
 
-    end = cycles
+    # Receivers
+    receivers = {}
     for instance in instances:
-        records = received[instance.name]
-        end = max(end, records[-1][0] if records else 0)
-    for instance in instances:
-        name = instance.name
-        records = [record for record in received[name] if record[0] < cycles]
+        records = [record for record in received[instance.name][2] if record[0] < cycles]
         rx_cycles = np.array([record[0] for record in records], dtype=np.int64)
         rx_masks = np.array([record[1] for record in records], dtype=np.int64)
         rx_words = np.array([record[2] for record in records], dtype=np.uint32)
@@ -257,8 +287,57 @@ def run_case(folder, cfg, cycles, instances, lines, seed, read_delay=None, extra
                                                  int(line.split()[2], 16),
                                                  int(line.split()[3], 16),
                                                  int(line.split()[4], 16))
-                                   for line in instance.host])
-        receiver = km.Receiver(cfg, host).run(rx_cycles, rx_masks, rx_words, cycles)
+                                   for line in instance.host if line.split()[1] == 'W'])
+        receivers[instance.name] = km.Receiver(cfg, host).run(rx_cycles, rx_masks, rx_words,
+                                                              cycles)
+    return Pass(instances, received, receivers)
+
+
+def read_schedule(cfg, cycles, run):
+    """Cycle, sink, source and line_tx row of every overhead that the model's
+    receivers read in a pass."""
+    by_name = {instance.name: instance for instance in run.instances}
+    schedule = {}
+    for sink, (source, setup, records) in run.received.items():
+        sent = by_name[source].overheads
+        arrivals = row_arrivals(cfg, setup, records, len(by_name[source].line_tx))
+        frames = {int(arrivals[row]): row for row in sent if arrivals[row] >= 0}
+        for read in run.receivers[sink].reads:
+            row = frames.get(read.early)
+            if row is None or sent[row].pack() != read.overhead.pack():
+                raise RuntimeError(f'{sink} reads an overhead at cycle {read.early} that '
+                                   f'{source} did not send')
+            cycle = read.late - km.EVENT_MARGIN + READ_LATENCY
+            if cycle < cycles:
+                schedule.setdefault(cycle, []).append((sink, source, row))
+    return schedule
+
+
+def run_case(folder, cfg, cycles, instances, lines, seed, extra_meta=None):
+    """Simulates the transmitters, the line and the receivers and writes the traces.
+
+    lines maps (source, sink) names to a LineSetup.
+    """
+    names = [instance.name for instance in instances]
+
+    # Each pass reads the overheads that the receivers of the pass before
+    # read. The cycles of the reads do not depend on what the overheads
+    # carry, so the second pass normally settles.
+    schedule = {}
+    for _ in range(READ_PASSES):
+        run = simulate(cfg, cycles, instances, lines, seed, schedule)
+        found = read_schedule(cfg, cycles, run)
+        if found == schedule:
+            break
+        schedule = found
+    else:
+        raise RuntimeError(f'overhead reads still change after {READ_PASSES} passes')
+
+    os.makedirs(folder, exist_ok=True)
+    for instance in run.instances:
+        name = instance.name
+        records = [record for record in run.received[name][2] if record[0] < cycles]
+        receiver = run.receivers[name]
 
         m_axis = []
         last = -1

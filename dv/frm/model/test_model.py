@@ -1134,6 +1134,9 @@ def interrupt_follows_status():
 @test
 def checker_passes_and_fails_synthetic_cases():
     with tempfile.TemporaryDirectory() as folder:
+        for kind in ('plain', 'gaps', 'refuse', 'errors', 'toggle'):
+            ks.stock_case(os.path.join(folder, kind), kind, 1)
+            kc.check_case(os.path.join(folder, kind))
         case = os.path.join(folder, 'switch')
         ks.stock_case(case, 'switch', 3, frames=36)
         kc.check_case(case)
