@@ -6,6 +6,11 @@
 -- Sizes
 -- =============================================================================
 
+-- A run takes at most one table write, three switch requests, and one loss
+-- of alignment, TX_EN restart or reset of an end, to stay within the time
+-- limit. Left out are RX_EN, SWITCH_CFG, the frame counter, lanes, BIP and
+-- delivery, a frame with one good overhead that is not read, and host writes
+-- after a reset other than the load of entry 1.
 const
   NumModes  : 2;
   MaxRows   : 2;
@@ -16,20 +21,29 @@ const
   Losses    : 1;
   Requests  : 3;
   Enables   : 1;
+  Resets    : 1;
 
   -- Setting one of these false brings back a failing case. The first keeps
   -- rule 3 from deciding a frame while an accept is held and no schedule
   -- exists. The second refuses a request until an answer to the previous one
   -- has been read, so no answer of an older request with the same REQ_ID is
-  -- left on the line. The last two close the way out by TX_EN: the last
-  -- request counts as answered only at the first read after T frames from
-  -- the enable, and a request ignores the kept answer that names it until
-  -- the far end's answer changes. With both false, setting TX_EN answers the
-  -- last request at once.
+  -- left on the line. The third and fourth close the way out by TX_EN: the
+  -- last request counts as answered only at the first read after T frames
+  -- from the enable, and a request ignores the kept answer that names it
+  -- until the far end's answer changes. With both false, setting TX_EN
+  -- answers the last request at once. The fifth leaves the last request
+  -- unanswered after reset, and no ACK_ID answers it before the wait after
+  -- the enable ends. Set false, reset answers it, so the first request after
+  -- reset can take the far end's answer to the request before the reset.
+  -- The sixth also holds rule 3 off without a schedule from reset until an
+  -- overhead with REQ = 0 is read, because the far end can still be counting
+  -- down on an accept that the reset cleared.
   HoldRule3    : true;
   AnsweredOnly : true;
   EnableWait   : true;
   StaleAnswer  : true;
+  ResetWait    : true;
+  ResetHold    : true;
 
 -- =============================================================================
 -- Types
@@ -77,6 +91,7 @@ type
     cd        : 1 .. Countdown;
     answered  : boolean;
     waiting   : boolean;
+    lost_id   : boolean;
     since     : 0 .. Timeout;
     kept      : Ack;
     kept_id   : boolean;
@@ -97,6 +112,7 @@ type
     accepted   : boolean;
     acc_mode   : Mode;
     idle_reads : 0 .. 2;
+    reset_hold : boolean;
     -- ghost
     live_ack   : boolean;
   end;
@@ -111,6 +127,7 @@ var
   losses_left   : 0 .. Losses;
   requests_left : 0 .. Requests;
   enables_left  : 0 .. Enables;
+  resets_left   : 0 .. Resets;
 
 -- =============================================================================
 -- Helpers
@@ -257,6 +274,7 @@ procedure answered(s : Side);
 begin
   tx[s].answered := true;
   tx[s].waiting := false;
+  tx[s].lost_id := false;
   undefine tx[s].since;
 end;
 
@@ -289,7 +307,8 @@ begin
     endif;
   endif;
 
-  if f.ack = AckNone | f.ack_id != tx[s].req_id then
+  -- after reset no ACK_ID names the last request
+  if f.ack = AckNone | f.ack_id != tx[s].req_id | tx[s].lost_id then
     return;
   endif;
   answered(s);
@@ -337,7 +356,8 @@ begin
   elsif rx[s].known then
     expected := rx[s].mode;
   endif;
-  rule3 := !HoldRule3 | !rx[s].accepted | rx[s].sched;
+  rule3 := rx[s].sched
+           | ((!HoldRule3 | !rx[s].accepted) & !rx[s].reset_hold);
 
   -- rules 1 to 5
   decided := false;
@@ -421,6 +441,9 @@ begin
 
   decide(s, f, arrival);
   if arrival = Read then
+    if !f.req then
+      rx[s].reset_hold := false;
+    endif;
     answer(s, f);
     schedule(s, f);
     take_answer(s, f);
@@ -451,6 +474,7 @@ begin
   losses_left := Losses;
   requests_left := Requests;
   enables_left := Enables;
+  resets_left := Resets;
   one := true;
   for s : Side do
     period_sent[s] := false;
@@ -474,6 +498,7 @@ begin
     cancel_schedule(s);
     clear_answer(s);
     rx[s].idle_reads := 2;
+    rx[s].reset_hold := false;
 
     link[s].count := 0;
     undefine link[s].slot;
@@ -523,10 +548,9 @@ ruleset s : Side do
     rx[s].aligned := true;
   endrule;
 
-  -- A run takes its loss of alignment or its TX_EN restart, not both, to
-  -- stay within the time limit. A restart costs the far end its alignment.
   rule "lose alignment"
     rx[s].aligned & losses_left > 0 & enables_left = Enables
+    & resets_left = Resets
   ==>
     losses_left := losses_left - 1;
     lose_alignment(s);
@@ -571,6 +595,7 @@ endruleset;
 ruleset s : Side do
   rule "clear TX_EN"
     tx[s].enabled & enables_left > 0 & losses_left = Losses
+    & resets_left = Resets
   ==>
     enables_left := enables_left - 1;
     tx[s].enabled := false;
@@ -599,6 +624,45 @@ ruleset s : Side; m : Mode do
         answered(s);
       endif;
     endif;
+  endrule;
+endruleset;
+
+-- Reset of one end, held while frames stay on the line both ways. The host
+-- then loads entry 1 with any value, and TX_EN stays clear until set as
+-- above. A reset takes one of the requests and the table write of the run.
+ruleset s : Side; p : Rows do
+  rule "reset"
+    resets_left > 0 & losses_left = Losses & enables_left = Enables
+    & requests_left > 0
+  ==>
+    resets_left := resets_left - 1;
+    requests_left := requests_left - 1;
+    writes_left := 0;
+    table[s][0] := 1;
+    table[s][1] := p;
+
+    tx[s].enabled := false;
+    tx[s].restarted := false;
+    end_request(s);
+    tx[s].req_id := false;
+    tx[s].kept := AckNone;
+    undefine tx[s].kept_id;
+    undefine tx[s].kept_mode;
+    if ResetWait then
+      tx[s].answered := false;
+      tx[s].waiting := false;
+      tx[s].lost_id := true;
+      undefine tx[s].since;
+    else
+      answered(s);
+    endif;
+    period_sent[s] := false;
+    close_period();
+
+    lose_alignment(s);
+    clear_answer(s);
+    rx[s].idle_reads := 2;
+    rx[s].reset_hold := ResetHold;
   endrule;
 endruleset;
 

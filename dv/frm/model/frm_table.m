@@ -11,6 +11,9 @@
 -- schedule at the end of AnswerAt, when the transmitter also reads the answer
 -- that the overhead carries. The checking mask is part of PROTECT from cycle
 -- CheckFrom to CheckUntil.
+--
+-- To stay within the time limit a run takes one reset or one clearing of
+-- TX_EN, not both, so TX_EN is never cleared again after a reset.
 const
   NumModes   : 2;
   MaxRows    : 2;
@@ -21,12 +24,16 @@ const
   Timeout    : 1;
   Requests   : 3;
   Enables    : 1;
+  Resets     : 1;
 
   -- Setting one false brings back the way out by TX_EN that takes a stale
   -- answer: the first ends the wait after an enable at once, the second lets
-  -- a request take the kept answer that names it.
+  -- a request take the kept answer that names it. Set false, the third makes
+  -- reset answer the last request, so the first request after reset can take
+  -- the far end's answer to the request before the reset.
   EnableWait  : true;
   StaleAnswer : true;
+  ResetWait   : true;
 
 -- =============================================================================
 -- Types
@@ -98,10 +105,12 @@ var
   sent      : 0 .. Timeout;
   answered  : boolean;
   waiting   : boolean;
+  lost_id   : boolean;
   kept      : Answer;
   stale     : boolean;
   requests  : 0 .. Requests;
   enables   : 0 .. Enables;
+  resets    : 0 .. Resets;
 
   -- far end: its answer as overheads carry it, and old frames per REQ_ID,
   -- newest the REQ_ID of the newer
@@ -248,10 +257,12 @@ begin
   sent := 0;
   answered := true;
   waiting := false;
+  lost_id := false;
   no_answer(kept);
   stale := false;
   requests := Requests;
   enables := Enables;
+  resets := Resets;
   no_answer(far);
   for id : boolean do
     forget(id);
@@ -325,14 +336,14 @@ end;
 -- One cycle: the AXI4-Lite access served in it, an overhead whose compare
 -- starts in it, a row 0 transfer, and the pipeline step. Every state below
 -- is registered at the end of the cycle, as in the RTL. Overheads carry a
--- far request only before this end's first request and TX_EN clearing, to
--- stay within the time limit.
+-- far request only before this end's first request, TX_EN clearing and
+-- reset, to stay within the time limit.
 ruleset host : Host; chk : Start; row0 : boolean do
   rule "cycle"
     (chk != 0 -> !check.busy)
-    & (chk > 4 -> (requests = Requests & enables = Enables))
+    & (chk > 4 -> (requests = Requests & enables = Enables & resets = Resets))
     & (host_access(host) = SetTxEn -> (!tx_on & table[host_mode(host)] != 0))
-    & (host_access(host) = ClearTxEn -> (tx_on & enables > 0))
+    & (host_access(host) = ClearTxEn -> (tx_on & enables > 0 & resets = Resets))
     & (row0 -> (tx_on & !due))
   ==>
   var next_table : array [Mode] of Rows;
@@ -381,7 +392,7 @@ ruleset host : Host; chk : Start; row0 : boolean do
       next_kept := kept;
     endif;
     wait_done := read & waiting & sent >= Timeout;
-    id_answer := read & answer.ack != AckNone & answer.id = req_id;
+    id_answer := read & answer.ack != AckNone & answer.id = req_id & !lost_id;
 
     -- compare, reading the table and the far end's answer of this cycle
     if start then
@@ -487,6 +498,7 @@ ruleset host : Host; chk : Start; row0 : boolean do
     elsif wait_done | id_answer then
       answered := true;
       waiting := false;
+      lost_id := false;
     elsif !tx_on & !answered then
       waiting := true;
     endif;
@@ -501,6 +513,7 @@ ruleset host : Host; chk : Start; row0 : boolean do
       if !EnableWait & !answered then
         answered := true;
         waiting := false;
+        lost_id := false;
       endif;
     case ClearTxEn:
       enables := enables - 1;
@@ -532,6 +545,45 @@ ruleset host : Host; chk : Start; row0 : boolean do
     table := next_table;
   endrule;
 endruleset;
+
+-- =============================================================================
+-- Reset
+-- =============================================================================
+
+-- Reset between two cycles. The frames of a running request stay on the line
+-- and the far end keeps its answer.
+rule "reset"
+  resets > 0 & enables = Enables
+==>
+  resets := resets - 1;
+  if state != TxIdle then
+    end_request();
+  endif;
+
+  for m : Mode do
+    table[m] := 0;
+  endfor;
+  undefine check;
+  check.busy := false;
+  drop(rx_mode);
+  drop(accepted);
+  drop(sched);
+  drop(tx_mode);
+
+  tx_on := false;
+  req_id := false;
+  sent := 0;
+  stale := false;
+  no_answer(kept);
+  if ResetWait then
+    answered := false;
+    lost_id := true;
+  else
+    answered := true;
+    lost_id := false;
+  endif;
+  waiting := false;
+endrule;
 
 -- =============================================================================
 -- Far end
