@@ -806,7 +806,7 @@ class Receiver:
                 self.lock_events[lane].append(Event(cycle, cycle + EVENT_MARGIN))
         held = self.answer.values[-1][1:]
         self.state = dict(expected=None, schedule=None, answer=(ACK_NONE,) + held,
-                          accept=None, zeros=0)
+                          accept=None, zeros=0, idle_read=False)
         self.answer.set(first, (ACK_NONE,) + self.answer.values[-1][1:])
         self.accept.set(first, None)
         self.schedule.set(first, None)
@@ -1071,7 +1071,12 @@ class Receiver:
 
             # Expected mode
             expected = state['expected']
-            unscheduled = state['accept'] is not None and state['schedule'] is None
+
+            # Rule 3 waits for a schedule while an accept is held, and also after
+            # an enable until an overhead with REQ = 0 is read, because the far
+            # end may be counting down on an accept that was cleared.
+            held_off = state['schedule'] is None and (state['accept'] is not None
+                                                      or not state['idle_read'])
             scheduled = False
             if state['schedule'] is not None and state['schedule'][1] == frame:
                 expected = state['schedule'][0]
@@ -1090,7 +1095,7 @@ class Receiver:
                 rule, mode = 1, expected
             elif chosen is not None and confirms(chosen, chosen.mode):
                 rule, mode = 2, chosen.mode
-            elif expected is not None and not any(good) and not unscheduled:
+            elif expected is not None and not any(good) and not held_off:
                 rule, mode = 3, expected
             elif expected is not None:
                 rule = 4
@@ -1169,6 +1174,7 @@ class Receiver:
             state['accept'] = overhead.req_mode if loaded else None
             self.accept.set(early, state['accept'])
         else:
+            state['idle_read'] = True
             state['zeros'] += 1
             if state['zeros'] >= 2 and state['answer'][0] != ACK_NONE:
                 state['answer'] = (ACK_NONE,) + state['answer'][1:]

@@ -924,6 +924,65 @@ def no_good_overhead_after_an_accept_is_dropped():
     assert (3, 1) in rules and not receiver.events['drop_frame'], rules
 
 
+def decide_hosted(plan, accesses, resets=()):
+    """decide() under the host writes and resets of a trace."""
+    cfg = km.FrmConfig(4, 64, 8, 8, 8)
+    rng = np.random.default_rng(1)
+    cycles, rows = frame_stream(cfg, [0, 60, 30, 15, 0, 0, 0, 0], plan, rng)
+    setup = ks.LineSetup(offsets=[0] * cfg.lanes, skews=[0] * cfg.lanes)
+    records = ks.apply_line(cfg, setup, cycles, rows, rng)
+    line = np.array([record[0] for record in records], np.int64)
+    masks = np.array([record[1] for record in records], np.int64)
+    words = np.array([record[2] for record in records], np.uint32).reshape(-1, cfg.lanes)
+    host = km.apply_host(cfg, accesses, resets)
+    receiver = km.Receiver(cfg, host).run(line, masks, words, int(line[-1]) + 1)
+    return receiver, [(frame['rule'], frame['mode']) for frame in receiver.frames]
+
+
+@test
+def no_good_overhead_after_an_enable_waits_for_an_idle_read():
+    request = dict(req=1, req_id=1, req_mode=2, req_rows=30)
+    bad = {lane: 1 for lane in range(4)}
+    countdown = [(1, dict(request, cd=cd), None) for cd in range(7, 0, -1)]
+    plan = [(1, {}, None)] * 4 + [(1, request, None)] + countdown \
+        + [(2, {}, bad), (2, {}, None), (2, {}, bad), (2, {}, None), (2, {}, None)]
+    load = [access(0, True, km.REG_MODE_TABLE + 4, 60),
+            access(1, True, km.REG_MODE_TABLE + 8, 30), access(2, True, km.REG_CTRL, 2)]
+
+    # Unbroken, the switch frame takes the scheduled mode by rule 3
+    receiver, rules = decide_hosted(plan, load)
+    assert rules[-6:] == [(1, 1), (3, 2), (1, 2), (3, 2), (1, 2), (1, 2)], rules
+    assert not receiver.events['drop_frame'] and not receiver.events['mismatch']
+
+    # The far end counts down across a reset, or a clear and set of RX_EN,
+    # that empties entry 2 here. Realigned at the CD 1 frame, this end refuses
+    # and makes no schedule. The host loads entry 2 again after the switch
+    # frame, which arrives with every overhead bad.
+    refill = [access(64 * 12 + 45, True, km.REG_MODE_TABLE + 8, 30)]
+    breaks = {'reset': ([access(462, True, km.REG_MODE_TABLE + 4, 60),
+                         access(464, True, km.REG_CTRL, 2)], [460]),
+              'RX_EN': ([access(460, True, km.REG_CTRL, 0),
+                         access(462, True, km.REG_MODE_TABLE + 8, 0),
+                         access(464, True, km.REG_CTRL, 2)], [])}
+    for name, (accesses, resets) in breaks.items():
+        receiver, rules = decide_hosted(plan, load + accesses + refill, resets)
+        first = next(index for index, frame in enumerate(receiver.frames)
+                     if frame['early'] > 465)
+        after = receiver.frames[first:]
+        assert after[0]['read'].cd == 1, (name, after[0]['read'])
+        assert receiver.answer.at(after[0]['early']) == (km.ACK_REFUSE, 1, 2), name
+        assert receiver.schedule.during(465, after[-1]['late']) == [None], name
+        assert receiver.accept.during(465, after[-1]['late']) == [None], name
+
+        # Switch frame dropped by rule 4, and rule 3 back after a read with REQ = 0
+        assert rules[first:] == [(2, 1), (4, None), (2, 2), (3, 2), (1, 2), (1, 2)], (name, rules)
+        assert len(receiver.events['drop_frame']) == 1 and not receiver.events['mismatch'], name
+        users = np.concatenate([delivery.user for delivery in receiver.deliveries])
+        frames = np.concatenate([delivery.frame for delivery in receiver.deliveries])
+        assert not users[np.flatnonzero(frames == first)[0]] & km.USER_LOSS, name
+        assert users[np.flatnonzero(frames == first + 2)[0]] & km.USER_LOSS, name
+
+
 @test
 def table_write_around_the_comparison():
     table = [0, 60, 30, 15, 0, 0, 0, 0]
