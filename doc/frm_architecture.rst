@@ -167,7 +167,10 @@ request from an accepted SWITCH write, counts the frames sent with the
 request for the timeout, and starts the countdown when an accept of the
 current ``REQ_ID`` arrives. The receive half answers the far end's request,
 holds the accepted mode, and turns a read countdown into a schedule that the
-deframer takes as the expected mode of the switch frame. A mode number is
+deframer takes as the expected mode of the switch frame. It also tells the
+deframer to hold rule 3 off while the far end may be counting down without a
+schedule here, that is while an accepted mode is held, or from reset or the
+setting of RX_EN until an overhead with REQ = 0 is read. A mode number is
 tied to its P by the ``ROWS`` and ``REQ_ROWS`` fields, so a rewritten entry
 can never be taken with a stale P. The protocol was model-checked before its
 RTL was written, as section 8 describes.

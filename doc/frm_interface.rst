@@ -340,17 +340,20 @@ Rule   Condition                                       Frame mode
                                                        increments and
                                                        STATUS.MISMATCH is
                                                        set
-3      No overhead is good, E is known, and no         E
-       accepted mode is held without a schedule
+3      No overhead is good, E is known, and rule 3 is  E
+       not held off
 4      E is known                                      Unknown: dropped as in
                                                        section 6.4
 5      E is unknown                                    None: not delivered,
                                                        not counted
 =====  ==============================================  =====================
 
-Rule 3 does not apply between an accept and the schedule of section 8.3,
-because the far end may already be counting down and a frame without a good
-overhead could be its switch frame. Such a frame is dropped by rule 4.
+Rule 3 is held off while no schedule of section 8.3 exists and either an
+accepted mode is held or no overhead with REQ = 0 has been read since reset
+or since RX_EN was set. The far end may then be counting down, on an accept
+that this end holds or on one that reset or the clearing of RX_EN has
+cleared, and a frame without a good overhead could be its switch frame. Such
+a frame is dropped by rule 4.
 
 A frame dropped for its alignment word still has its overheads checked, so
 its CRC errors are counted, its overhead can be read and its FC is checked.

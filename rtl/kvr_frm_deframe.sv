@@ -360,7 +360,7 @@ module kvr_frm_deframe
       frame_gap      = read_gap;
       frame_mismatch = expect_valid;
     end else if (good_q != '0 || (schedule_i.hold && !schedule_hit)) begin
-      // With an accepted mode held and no schedule, a frame without a good
+      // While the switch unit holds rule 3 off, a frame without a good
       // overhead may be the far end's switch frame, so it is not taken in E
       frame_has_mode = 1'b0;
       frame_drop     = expect_valid;

@@ -271,8 +271,8 @@ package kvr_frm_pkg;
   } kvr_frm_rx_frame_t;
 
   // Receive-side schedule from the switch unit: the next decided frame is
-  // the first in mode. Hold marks an accepted mode without a schedule, when
-  // a frame with no good overhead may be the far end's switch frame.
+  // the first in mode. Hold keeps rule 3 off while a frame with no good
+  // overhead may be the far end's switch frame.
   typedef struct packed {
     logic                 valid;
     logic                 next;

@@ -315,7 +315,21 @@ module kvr_frm_switch
     end
   end
 
-  assign schedule_o.hold = accept_valid_q && !sched_valid_q;
+  // Reset and RX_EN clear an accept that the far end may be counting down on,
+  // so rule 3 also waits for a read overhead without a request
+  logic idle_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_seen_q <= 1'b0;
+    end else if (!ctrl_i.rx_enable) begin
+      idle_seen_q <= 1'b0;
+    end else if (frame_read && !overhead.req) begin
+      idle_seen_q <= 1'b1;
+    end
+  end
+
+  assign schedule_o.hold = (accept_valid_q || !idle_seen_q) && !sched_valid_q;
 
   // ===========================================================================
   // Frame fields
