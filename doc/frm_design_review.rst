@@ -80,18 +80,24 @@ far end answers the running request once a frame of it has been sent, or an
 ended request whose frame is still on the line, and such a late answer is
 read here before the next row 0 (T = 1). The model checks that a request
 counts down or ends on a refuse only on an answer that the far end gave to
-it. To finish within the limit it allows three requests and one clearing of
-TX_EN, and overheads carry a far request only before both.
+it. A reset of this end, between two cycles, clears the table, the pipeline
+and the held modes, while the far end keeps its answer and the frames of the
+old request. To finish within the limit it allows three requests and either
+one clearing of TX_EN or one reset, and overheads carry a far request only
+before both.
 
 The message model was cut down to finish within the limit. It allows at most
-one host table write after the start, three switch requests, and either one
-loss of alignment or one restart of a transmitter in all, one frame in flight
-per direction, and frames that arrive either read or with no good overhead. A
-restart clears TX_EN, may leave it clear for any time and sets it in any
-loaded mode. Frames already on the line stay there, and the first frame after
-the restart costs the far receiver its alignment. A frame with one good
+one host table write after the start, three switch requests, and one loss of
+alignment, one restart of a transmitter or one reset of an end in all, one
+frame in flight per direction, and frames that arrive either read or with no
+good overhead. A restart clears TX_EN, may leave it clear for any time and
+sets it in any loaded mode. A reset stops the end's transmitter, ends its
+request, clears its receiver and alignment, and takes one of the three
+requests and the one table write, which loads entry 1 with any value. Frames
+already on the line stay there, and the first frame after TX_EN is set again
+costs the far receiver its alignment. A frame with one good
 overhead that is not read is left out, because rules 1 and 4 cannot decide it
-in a wrong mode. RX_EN, reset, SWITCH_CFG, the frame counter, lanes, BIP and
+in a wrong mode. RX_EN, SWITCH_CFG, the frame counter, lanes, BIP and
 delivery are not modelled. With two frames in flight and unbounded writes the
 run did not end within five minutes, and with both a loss and a restart it
 took seven minutes.
@@ -141,6 +147,21 @@ CE-6   A request made after TX_EN is set,  High      Setting TX_EN answers the l
        the far end never checked, and a
        stale refuse ends the request at
        once.
+CE-7   The first request after a reset     High      Reset leaves the last request   ``frm_switch`` and
+       of this end takes REQ_ID 1 at                 unanswered in the wait of an    ``frm_table`` with the rules,
+       once and counts down on, or ends              enable, and no ACK_ID answers   ``reset_stale_accept``,
+       on, the far end's answer to a                 it before that wait ends. The   ``reset_stale_refuse``
+       request from before the reset,                answer read when it ends is
+       one that the far end still sends              kept, so the stale-answer rule
+       or one it gives to a frame still              of CE-6 covers it.
+       on the line.
+CE-8   This end is reset, or RX_EN is      High      Rule 3 is also held off         ``frm_switch`` with the rule,
+       cleared and set, while the far end            without a schedule from reset   ``reset_in_countdown``,
+       counts down on its accept. The                or the setting of RX_EN until   ``rx_enable_in_countdown``
+       accepted mode and schedule are                an overhead with REQ = 0 is
+       gone, and a switch frame without a            read.
+       good overhead is decided in the
+       old mode by rule 3.
 =====  ==================================  ========  ==============================  ==============================
 
 Setting ``HoldRule3`` or ``AnsweredOnly`` to false in ``frm_switch.m``
@@ -148,3 +169,6 @@ reproduces CE-1 or CE-2, and the timing constants of ``frm_table.m``
 reproduce CE-3 to CE-5. Setting ``EnableWait`` or ``StaleAnswer`` to false in
 either model reproduces CE-6, the first with an answer given to a frame still
 on the line and the second with an answer that the far end still sends.
+Setting ``ResetWait`` to false in either model reproduces CE-7, and setting
+``ResetHold`` to false in ``frm_switch.m`` reproduces CE-8. The model stands
+for RX_EN by the reset, which clears the same receive state.

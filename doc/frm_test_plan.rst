@@ -53,8 +53,10 @@ Build              Use
 ``l4_m256_d64``    Most cases, because frames are short
 ``l4_m1024_d128``  The default build: the cases that need its longer frame
                    or deeper stores, and the perf runs
+``l8_m512_d128``   ``skew_spread``, the largest lane count at the deepest
+                   stores
 ``l2_m256_d64``    ``make frm-params``
-``l8_m256_d64``    ``make frm-params``
+``l8_m256_d64``    ``make frm-params``, with ``skew_spread``
 ``l4_m4096_d128``  ``make frm-params``
 =================  ==============================================
 
@@ -74,6 +76,9 @@ Case                   Stimulus and checks
 ``lane_order``         24 runs, every lane order at L = 4.
 ``max_skew``           Skew of exactly ``DeskewDepth``/2 words. Aligned.
 ``skew_beyond``        One word more. Never aligned, SKEW_ERRORS counted.
+``skew_spread``        Build ``l8_m512_d128``: far lane q late by qM/L words at
+                       one bit offset. Never aligned, SKEW_ERRORS counted and
+                       still counting, SKEW of lane 0 ``DeskewDepth``/2 + 1.
 ``gaps``               15% gaps per lane and an idling line.
 ``line_errors``        Bit error ratio of 1e-2 on every lane for 1,000 frames:
                        no lock, alignment or frame lost (FR-1).
@@ -102,6 +107,24 @@ Case                   Stimulus and checks
                        end with a bad CRC on every lane: the switch frame is
                        dropped, never decided in the old mode (CE-1).
 =====================  ========================================================
+
+The following table lists the cases of ``make frm-test`` that restart the
+receiver of one end while the far end counts down to a switch. The far end
+counts down with S = 7, the restarted end reloads the new mode's entry as
+empty, and the switch frame arrives with a bad CRC on every lane.
+
+==========================  ===================================================
+Case                        Stimulus and checks
+==========================  ===================================================
+``reset_in_countdown``      The end reset after it has scheduled the switch,
+                            and aligned again within the countdown with no
+                            schedule and no accept. The switch frame is
+                            dropped and counted, no row of it is delivered,
+                            and the first beat in the new mode carries the
+                            loss mark, with no mismatch (CE-8).
+``rx_enable_in_countdown``  The same with RX_EN cleared and set in place of
+                            the reset (CE-8).
+==========================  ===================================================
 
 The following table lists the cases of ``make frm-test`` that run in the
 default build.
@@ -141,6 +164,16 @@ Case                           Stimulus and checks
                                request frame and before the row 0 of the
                                next: the request is still running, and the
                                countdown starts and the switch follows.
+``reset_stale_accept``         This end reset during the countdown of an
+                               accepted request, then the same REQ_ID and
+                               mode with a P that the far end does not hold:
+                               SWITCH refused until the T-th frame of the
+                               enable, no countdown, the request ends, and
+                               the far end delivers every beat.
+``reset_stale_refuse``         The same after a refused request that the far
+                               end keeps refusing, with the far entry then
+                               made equal: no end at once, and a hitless
+                               switch.
 =============================  ================================================
 
 The following table lists the same-cycle order cases. Each sweeps a timed

@@ -29,14 +29,17 @@ CASES      := link_basic loopback max_skew skew_beyond gaps alignment_errors fec
               far_reset far_toggle switch_basic refuse_timeout late_accept refused_writes \
               rewrite_unaligned countdown_unread all_rows underrun_overflow reset_mid enables_mid line_errors \
               switch_many order_table_check order_switch_boundary order_status_clear \
-              order_counter_clear order_enable_transfer order_read_write irq_level access_after_reset
+              order_counter_clear order_enable_transfer order_read_write irq_level access_after_reset \
+              reset_in_countdown rx_enable_in_countdown
 # Cases that need the default frame: P up to 900, skews up to 40 words
 LONG_CASES := stale_accept_after_enable stale_refuse_after_enable accept_before_timeout \
-              startup_skew reset_one_edge
+              startup_skew reset_one_edge reset_stale_accept reset_stale_refuse
+# Lanes spread evenly over the frame at L = 8
+SPREAD     := l8_m512_d128
 RATE_RUNS  := $(foreach s,1 2 3 4,$(DEFAULT)~line_error_rate~line_seed~$(s))
 TEST_RUNS  := $(foreach c,$(CASES),$(MAIN)~$(c)) $(OFFSETS) $(ORDERS) $(DEFAULT)~link_basic \
-              $(foreach c,$(LONG_CASES),$(DEFAULT)~$(c)) $(RATE_RUNS)
-PARAM_RUNS := $(foreach b,$(PARAMS),$(b)~link_basic $(b)~switch_basic)
+              $(foreach c,$(LONG_CASES),$(DEFAULT)~$(c)) $(RATE_RUNS) $(SPREAD)~skew_spread
+PARAM_RUNS := $(foreach b,$(PARAMS),$(b)~link_basic $(b)~switch_basic) l8_m256_d64~skew_spread
 PERF_RUNS  := $(foreach p,1020 765 127,$(DEFAULT)~perf~rows~$(p))
 
 # Short list that the mutant copies run

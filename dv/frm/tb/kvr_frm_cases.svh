@@ -65,6 +65,16 @@
     end
   endtask
 
+  // Reset leaves the last request unanswered, so the first request after
+  // it waits for the T-th frame of the enable (Interface Specification,
+  // section 8.1)
+  task automatic expect_first_answer(int e);
+    bit answered;
+    wait_answered(e, 32, answered);
+    kvr_tb_pkg::check(answered, $sformatf("end %s: not answered after T frames of the enable",
+                                          end_name[e]));
+  endtask
+
   // Waits for a request of end e to end and for the frame after it to go
   // out, so that its end is counted whichever frame of it the design took
   task automatic wait_request_end(int e, string what);
@@ -272,7 +282,23 @@
     random_line(0, 4, 2);
     random_line(1, 4, 2);
     bring_up(0, 0);
+
+    // A short T ends the wait after reset within the settling frames. The
+    // lane gaps let the skew drift further the longer a run lasts, which at
+    // M = 4,096 can exceed the limit.
+    fork
+      set_switch_cfg(0, DefaultCountdown, 4);
+      set_switch_cfg(1, DefaultCountdown, 4);
+    join
     wait_frames(6);
+    fork
+      expect_first_answer(0);
+      expect_first_answer(1);
+    join
+    fork
+      set_switch_cfg(0, DefaultCountdown, DefaultTimeout);
+      set_switch_cfg(1, DefaultCountdown, DefaultTimeout);
+    join
     reg_write(0, RegSwitch, 1);
     wait_switch_idle(0, 40, done);
     kvr_tb_pkg::check(done, "end A: switch did not end");
@@ -307,6 +333,10 @@
     modes[0] = D;
     bring_up(0, 0);
     wait_frames(6);
+    fork
+      expect_first_answer(0);
+      expect_first_answer(1);
+    join
     for (int e = 0; e < Ends; e++) begin
       fork
         automatic int end_index = e;
@@ -345,6 +375,7 @@
     random_line(1, 4, 0);
     bring_up(0, 0);
     wait_frames(5);
+    expect_first_answer(0);
     reg_write(1, RegModeTable + 8'(4 * 2), modes[2] + 1);
     reg_write(0, RegSwitch, 2);
     wait_switch_idle(0, 40, done);
@@ -386,6 +417,7 @@
     random_line(1, 8, 0);
     bring_up(0, 0);
     wait_frames(5);
+    expect_first_answer(0);
     set_switch_cfg(0, 3, 1);
     reg_write(0, RegSwitch, 1);
     wait_switch_idle(0, 40, done);
@@ -436,6 +468,7 @@
     reg_write(0, RegCtrl, 32'h3);
     source_on[0] = 1'b1;
     wait_frames(5);
+    expect_first_answer(0);
     write_expect(0, RegModeTable, 5, RespSlverr);
     write_expect(0, RegSwitch, 5, RespSlverr);
     write_expect(0, RegSwitch, 0, RespSlverr);
@@ -448,6 +481,10 @@
     write_expect(0, RegModeTable + 8'(4 * 1), 9, RespSlverr);
     write_expect(0, RegModeTable, 9, RespSlverr);
     write_expect(0, RegModeTable + 8'(4 * 7), 9, RespOkay);
+
+    // The request was answered, so only TX_EN refuses this one
+    write_expect(0, RegCtrl, 32'h2, RespOkay);
+    write_expect(0, RegSwitch, 2, RespSlverr);
     expect_reg(0, RegStatus, 32'h100, 32'h100, "STATUS.REFUSED");
     write_expect(0, RegStatus, 32'h100, RespOkay);
     expect_reg(0, RegStatus, 32'h100, 0, "STATUS.REFUSED after clear");
@@ -463,6 +500,7 @@
     random_line(1, 4, 0);
     bring_up(0, 0);
     wait_frames(5);
+    expect_first_answer(0);
     set_switch_cfg(0, 7, 16);
     reg_write(0, RegSwitch, 1);
     wait_tx_state(0, 2'd2, 20, done);
@@ -487,6 +525,7 @@
     g_end[0].u_line.hide_countdown = 1'b1;
     bring_up(0, 0);
     wait_frames(5);
+    expect_first_answer(0);
     set_switch_cfg(0, 2, 16);
     reg_write(0, RegSwitch, 1);
     wait_switch_idle(0, 40, done);
@@ -513,6 +552,7 @@
       start_end(1, 1, 1'b1);
     join
     wait_frames(6);
+    expect_first_answer(0);
     reg_write(0, RegSwitch, 2);
     wait_switch_idle(0, 40, done);
     wait_frames(3);
@@ -703,7 +743,7 @@
     longint          row0;
     longint          enabled;
     longint          requested;
-    int unsigned     enable_frames;
+    order_access_t   enable;
     int unsigned     sent_req;
     int unsigned     sent_cd;
     int unsigned     wrong_mode;
@@ -728,6 +768,7 @@
     set_switch_cfg(0, 2, 4);
     order_wait_aligned(0, 12);
     order_wait_aligned(1, 12);
+    expect_first_answer(0);
 
     // Request A: the far end reads its first two frames, and its answer
     // reaches this end only after the timeout
@@ -754,17 +795,17 @@
     // TX_EN set again: a request waits for the T-th frame of the enable
     reg_write(0, RegCtrl, 32'h2);
     reg_write(0, RegModeTable + 8'(4 * 4), 444);
-    reg_write(0, RegCtrl, 32'h3);
-    enabled = order_cycle;
-    enable_frames = order_frame_count[0];
+    order_write(0, RegCtrl, 32'h3, enable);
+    kvr_tb_pkg::check(enable.resp == RespOkay, "end A: TX_EN set refused");
+    enabled = enable.serve;
     write_expect(0, RegSwitch, 4, RespSlverr);
     repeat (2) order_next_row0(0, row0);
     expect_reg(0, RegTxState, 32'h8000, 0, "TX_STATE.ANSWERED two frames after the enable");
     wait_answered(0, 8, done);
     kvr_tb_pkg::check(done, "end A: request B never counted as answered after the enable");
-    kvr_tb_pkg::check(order_frame_count[0] - enable_frames >= 4,
+    kvr_tb_pkg::check(frames_after(0, enabled) >= 4,
                       $sformatf("end A: answered after %0d frames of the enable, T is 4",
-                                order_frame_count[0] - enable_frames));
+                                frames_after(0, enabled)));
 
     // Request C carries REQ_ID a again. The far end's kept answer names it,
     // so C runs to its timeout.
@@ -836,6 +877,7 @@
     set_switch_cfg(0, 2, 4);
     order_wait_aligned(0, 12);
     order_wait_aligned(1, 12);
+    expect_first_answer(0);
 
     // B answers at once, but A reads nothing of B until its fourth request
     // frame has gone out
@@ -932,6 +974,427 @@
     finish_case();
   endtask
 
+  // Every client beat that end e takes from the first one that the far end
+  // delivers after cycle `from` reaches the far end once and in order. Zero
+  // beats are idle rows, because a random client beat is never zero.
+  task automatic expect_beats_through(int e, longint from, string what);
+    int          far_end;
+    int          next;
+    int          taken;
+    int unsigned delivered;
+    order_beat_t beat;
+
+    far_end = 1 - e;
+    taken = order_client_beats[e].size();
+    next = -1;
+    delivered = 0;
+    kvr_tb_pkg::check(order_out_beats[far_end].size() != 0 &&
+                      order_out_beats[far_end][0].cycle <= from,
+                      $sformatf("end %s %s: beat history does not reach back to cycle %0d",
+                                end_name[far_end], what, from));
+    for (int i = 0; i < order_out_beats[far_end].size(); i++) begin
+      beat = order_out_beats[far_end][i];
+      if (beat.cycle <= from || beat.data == '0) continue;
+      if (next < 0) begin
+        for (int j = 0; j < taken && next < 0; j++)
+          if (order_client_beats[e][j].data == beat.data) next = j;
+        if (next < 0) begin
+          kvr_tb_pkg::check_fail($sformatf("end %s %s: beat in %0d is no client beat of end %s",
+                                           end_name[far_end], what, beat.cycle, end_name[e]));
+          return;
+        end
+      end else if (next >= taken ||
+                   order_client_beats[e][next].data != beat.data) begin
+        kvr_tb_pkg::check_fail($sformatf({"end %s %s: beat in %0d is not the next client beat ",
+                                          "after %0d delivered ones"},
+                                         end_name[far_end], what, beat.cycle, delivered));
+        return;
+      end
+      next++;
+      delivered++;
+    end
+    kvr_tb_pkg::check(next >= 0, $sformatf("end %s %s: no beat delivered after cycle %0d",
+                                           end_name[far_end], what, from));
+    if (next >= 0)
+      kvr_tb_pkg::check(next == taken,
+                        $sformatf("end %s %s: %0d beats delivered, then %0d client beats lost",
+                                  end_name[far_end], what, delivered, taken - next));
+  endtask
+
+  // This end reset while the far end answers its request, then a request
+  // that has the REQ_ID and mode of the one before the reset. The far end
+  // reads nothing of this end from the reset to that request, so it keeps
+  // its answer to the old one.
+  task automatic case_reset_stale(string name);
+    bit            refuse;
+    bit            done;
+    bit            found;
+    bit            switched;
+    longint        row0;
+    longint        enabled;
+    longint        requested;
+    longint        delivering;
+    order_access_t enable;
+    int unsigned   sent_req;
+    int unsigned   sent_cd;
+    int unsigned   wrong_mode;
+    logic [2:0]    previous_cd;
+    order_frame_t  frame;
+    logic [31:0]   dropped;
+    logic [31:0]   losses;
+    logic [31:0]   after;
+
+    refuse = (name == "reset_stale_refuse");
+    order_lines();
+    for (int m = 1; m < NumModes; m++) modes[m] = 101 * m;
+    modes[0] = 808;
+    fork
+      reset_end(0, 4);
+      reset_end(1, 4);
+    join
+    line_start(0);
+    line_start(1);
+    start_end(0, 1, 1'b0);
+    if (refuse) modes[4] = 0;
+    start_end(1, 1, 1'b0);
+    modes[4] = 404;
+    set_switch_cfg(0, 2, 4);
+    order_wait_aligned(0, 12);
+    order_wait_aligned(1, 12);
+    expect_first_answer(0);
+
+    // Request A, answered by the far end
+    reg_write(0, RegSwitch, 4);
+    if (refuse) begin
+      // The far end reads nothing more of this end, so it keeps its refuse,
+      // and one frame goes out after the end of A
+      order_wait_rx_state(1, 32'h30000, 32'h20000, 8, done);
+      kvr_tb_pkg::check(done, "end B: request A not refused");
+      line_bad_crc(0, 1'b1);
+      wait_request_end(0, "request A");
+      expect_reg(0, RegFailSwitch, '1, 1, "FAILED_SWITCH after request A");
+    end else begin
+      frame.overhead = '0;
+      for (int i = 0; i < 12 && frame.overhead.cd != 2; i++) begin
+        order_next_row0(0, row0);
+        order_frame_after(0, row0 - 1, frame, found);
+      end
+      kvr_tb_pkg::check(frame.overhead.cd == 2, "end A: no frame with CD 2 for request A");
+      expect_reg(0, RegTxState, 32'h30, 32'h20, "TX_STATE.STATE before the reset");
+    end
+    expect_reg(1, RegRxState, 32'h30000, refuse ? 32'h20000 : 32'h10000,
+               "far RX_STATE.ANSWER before the reset");
+
+    // Reset of this end only, and a SWITCH at once after the enable
+    line_bad_crc(0, 1'b1);
+    source_on[0] = 1'b0;
+    reset_end(0, 2 + $urandom % 3);
+    expect_reg(0, RegTxState, '1, 0, "TX_STATE after the reset");
+    modes[4] = 444;
+    load_table(0);
+    reg_write(0, RegStartMode, 1);
+    set_switch_cfg(0, 2, 10);
+    reg_write(0, RegIrqEnable, 32'h3FF);
+    source_on[0] = 1'b1;
+    order_write(0, RegCtrl, 32'h3, enable);
+    kvr_tb_pkg::check(enable.resp == RespOkay, "end A: TX_EN set refused");
+    enabled = enable.serve;
+    write_expect(0, RegSwitch, 4, RespSlverr);
+
+    // No answer ends the wait of the enable early
+    repeat (2) order_next_row0(0, row0);
+    expect_reg(0, RegTxState, 32'h8000, 0, "TX_STATE.ANSWERED two frames after the enable");
+    wait_answered(0, 16, done);
+    kvr_tb_pkg::check(done, "end A: not answered after T frames of the enable");
+    kvr_tb_pkg::check(frames_after(0, enabled) >= 10,
+                      $sformatf("end A: answered after %0d frames of the enable, T is 10",
+                                frames_after(0, enabled)));
+
+    // The far receiver loses the restarted stream and aligns on it again
+    losses = 0;
+    for (int i = 0; i < 48 && losses == 0; i++) begin
+      reg_read(1, RegAlignLosses, losses);
+      if (losses == 0) repeat (M / 4) @(posedge clk);
+    end
+    kvr_tb_pkg::check(losses != 0, "end B: alignment kept on the restarted stream");
+    order_wait_rx_state(1, 32'h10, 32'h10, 12, done);
+    kvr_tb_pkg::check(done, "end B: not aligned on the restarted stream");
+    expect_reg(1, RegRxState, 32'h30000, refuse ? 32'h20000 : 32'h10000,
+               "far RX_STATE.ANSWER before request C");
+    if (refuse) reg_write(1, RegModeTable + 8'(4 * 4), 444);
+
+    // Request C carries REQ_ID 1 and mode 4, as A did, and the far end reads
+    // it. Until then the far end has no frame mode, so it delivers nothing.
+    order_next_row0(0, row0);
+    repeat (M / 2) @(posedge clk);
+    reg_write(0, RegSwitch, 4);
+    requested = order_cycle;
+    line_bad_crc(0, 1'b0);
+    expect_reg(0, RegTxState, 32'h0F37, 32'h0C11, "TX_STATE of request C");
+    order_wait_aligned(1, 12);
+    reg_read(1, RegDropFrames, dropped);
+    reg_read(1, RegAlignLosses, losses);
+    delivering = order_cycle;
+    if (refuse) begin
+      repeat (2) order_next_row0(0, row0);
+      expect_reg(0, RegFailSwitch, '1, 0, "FAILED_SWITCH two frames into request C");
+    end
+    wait_request_end(0, "request C");
+    expect_reg(0, RegFailSwitch, '1, refuse ? 0 : 1, "FAILED_SWITCH after request C");
+    expect_reg(0, RegTxSwitches, '1, refuse ? 1 : 0, "TX_SWITCHES");
+    expect_reg(0, RegTxState, 32'h0037, refuse ? 32'h0004 : 32'h0001, "TX_STATE after request C");
+
+    // Frames since the enable: C ended before its timeout, by the far end's
+    // refuse of C or by a countdown of S frames on its accept of C
+    sent_req = 0;
+    sent_cd = 0;
+    wrong_mode = 0;
+    previous_cd = 0;
+    switched = 1'b0;
+    for (int i = 0; i < order_frames[0].size(); i++) begin
+      if (order_frames[0][i].row0 <= enabled || order_frames[0][i].words < 2) continue;
+      frame = order_frames[0][i];
+      if (frame.overhead.cd != 0) sent_cd++;
+      if (frame.row0 > requested && frame.overhead.req) sent_req++;
+      if (!switched && frame.overhead.mode == 4) begin
+        switched = 1'b1;
+        if (previous_cd != 1 || frame.overhead.req || frame.overhead.cd != 0) wrong_mode++;
+      end else if (frame.overhead.mode != (switched ? 4 : 1)) begin
+        wrong_mode++;
+      end
+      previous_cd = frame.overhead.cd;
+    end
+    kvr_tb_pkg::check(sent_cd == (refuse ? 2 : 0) && switched == refuse && wrong_mode == 0 &&
+                      sent_req >= 1 && sent_req < 10,
+                      $sformatf({"end A: since the enable %0d frames with CD, switch frame %0d, ",
+                                 "%0d frames out of order, request C on %0d frames"},
+                                sent_cd, switched, wrong_mode, sent_req));
+
+    // The far end delivers every beat from before C to the end
+    wait_frames(2);
+    source_on[0] = 1'b0;
+    wait_frames(2);
+    reg_read(1, RegDropFrames, after);
+    kvr_tb_pkg::check(after == dropped, $sformatf("end B: %0d frames dropped since request C",
+                                                  after - dropped));
+    expect_reg(1, RegAlignLosses, '1, losses, "far ALIGN_LOSSES");
+    if (refuse) begin
+      expect_reg(1, RegRxSwitches, '1, 1, "far RX_SWITCHES");
+      expect_reg(1, RegRxState, 32'h1F, 32'h1C, "far RX_STATE after the switch");
+    end
+    expect_beats_through(0, delivering, "request C");
+    finish_case();
+  endtask
+
+  // Lane q of the far end's line late by qM/L words, so the lanes spread
+  // evenly over the frame and every skew is far beyond the limit
+  task automatic case_skew_spread();
+    int unsigned offset;
+    int unsigned order[$];
+    logic [31:0] first;
+    logic [31:0] later;
+    logic [31:0] lane_status;
+
+    if (D >= 300) modes[1] = 300;
+    offset = $urandom % 32;
+    for (int lane = 0; lane < Lanes; lane++) order.push_back(lane);
+    order.shuffle();
+    random_line(0, Cfg.DeskewDepth / 4, 0);
+    for (int lane = 0; lane < Lanes; lane++)
+      g_line_settings(1, lane, order[lane], offset, lane * (M / Lanes), 0);
+    bring_up(1, 1);
+    wait_frames(12);
+    expect_reg(0, RegRxState, 32'h10, 0, "RX_STATE.ALIGNED");
+    reg_read(0, RegSkewErrors, first);
+    kvr_tb_pkg::check(first != 0, "end A: SKEW_ERRORS 0 with every lane beyond the limit");
+
+    // Physical lane 0 leads, so it is the lane that goes over
+    for (int lane = 0; lane < Lanes; lane++) begin
+      reg_read(0, RegLaneStatus + 8'(4 * lane), lane_status);
+      if (lane == 0)
+        kvr_tb_pkg::check(lane_status[31:24] == Cfg.DeskewDepth / 2 + 1,
+                          $sformatf("end A: LANE_STATUS[0].SKEW %0d, expected %0d",
+                                    lane_status[31:24], Cfg.DeskewDepth / 2 + 1));
+      else
+        kvr_tb_pkg::check(lane_status[31:24] <= Cfg.DeskewDepth / 2,
+                          $sformatf("end A: LANE_STATUS[%0d].SKEW %0d above the limit %0d",
+                                    lane, lane_status[31:24], Cfg.DeskewDepth / 2));
+    end
+
+    // Every new attempt ends in a skew error too
+    wait_frames(4);
+    reg_read(0, RegSkewErrors, later);
+    kvr_tb_pkg::check(later > first, $sformatf("end A: SKEW_ERRORS %0d, four frames later %0d",
+                                               first, later));
+    expect_reg(0, RegRxState, 32'h10, 0, "RX_STATE.ALIGNED four frames later");
+    finish_case();
+  endtask
+
+  // ===========================================================================
+  // Receiver restarted in a far countdown
+  // ===========================================================================
+
+  typedef struct {
+    longint                  cycle;
+    logic [OutUserWidth-1:0] user;
+    logic                    last;
+    logic [Beat-1:0]         data;
+  } marked_beat_t;
+
+  // Delivered beats of end A with their marks, kept while marking is set
+  marked_beat_t marked_beats[$];
+  bit           marking = 1'b0;
+
+  always @(posedge clk)
+    if (marking && out_valid[0] && out_ready[0])
+      marked_beats.push_back('{order_cycle, out_user[0], out_last[0], out_data[0]});
+
+  // B counts down to a switch while A restarts its receiver, by a reset or
+  // by RX_EN, and reloads the new mode's entry as empty. The switch frame
+  // reaches A with no good overhead.
+  task automatic case_countdown_restart(string name);
+    localparam int unsigned OldMode = 1;
+    localparam int unsigned NewMode = 2;
+    bit           reset;
+    bit           done;
+    bit           past_tail;
+    bit           found_new;
+    longint       row0;
+    longint       switch_row0;
+    longint       next_row0;
+    order_frame_t frame;
+    marked_beat_t beat;
+    marked_beat_t new_beat;
+    int unsigned  new_rows;
+    int unsigned  old_starts;
+    int unsigned  switch_rows;
+    int unsigned  leaked;
+    logic [31:0]  dropped;
+    logic [31:0]  mismatches;
+    logic [31:0]  after;
+
+    reset = (name == "reset_in_countdown");
+    new_rows = modes[NewMode];
+    order_lines();
+    fork
+      reset_end(0, 4);
+      reset_end(1, 4);
+    join
+    line_start(0);
+    line_start(1);
+    fork
+      start_end(0, OldMode, 1'b0);
+      start_end(1, OldMode, 1'b0);
+    join
+    set_switch_cfg(1, 7, 8);
+    order_wait_aligned(0, 12);
+    order_wait_aligned(1, 12);
+    expect_first_answer(1);
+
+    // Countdown of B, scheduled by A
+    reg_write(1, RegSwitch, NewMode);
+    order_wait_rx_state(0, 32'h0F00, 32'h0800 | (NewMode << 8), 12, done);
+    kvr_tb_pkg::check(done, "end A: no schedule of the far countdown");
+    expect_reg(1, RegTxState, 32'h30, 32'h20, "far TX_STATE.STATE at the schedule");
+
+    // Restart of A with the new mode's entry empty
+    repeat ($urandom % (M / 4)) @(posedge clk);
+    if (reset) begin
+      source_on[0] = 1'b0;
+      reset_end(0, 2 + $urandom % 3);
+      modes[NewMode] = 0;
+      start_end(0, OldMode, 1'b0);
+      modes[NewMode] = new_rows;
+    end else begin
+      reg_write(0, RegCtrl, 32'h1);
+      reg_write(0, RegModeTable + 8'(4 * NewMode), 0);
+      repeat ($urandom % 16) @(posedge clk);
+      reg_write(0, RegCtrl, 32'h3);
+    end
+
+    // A realigns within the countdown and refuses it, so it holds neither
+    // an accept nor a schedule
+    order_wait_aligned(0, 8);
+    expect_reg(0, RegRxState, 32'h3881F, 32'h20018 | OldMode, "RX_STATE in the countdown");
+    marking = 1'b1;
+    reg_read(0, RegDropFrames, dropped);
+    reg_read(0, RegMismatches, mismatches);
+    reg_write(0, RegStatus, 32'(1 << StatusDropFrame));
+
+    // Bad CRC on every lane for the switch frame, the one after CD 1
+    switch_row0 = OrderNone;
+    for (int i = 0; i < 8 && switch_row0 == OrderNone; i++) begin
+      order_next_row0(1, row0);
+      if (order_frame_before(1, row0 - 1, frame) && frame.overhead.cd == 1) switch_row0 = row0;
+    end
+    kvr_tb_pkg::check(switch_row0 != OrderNone, "end B: no switch frame after the countdown");
+    line_bad_crc(1, 1'b1);
+    repeat (HeaderRows + 4) @(posedge clk);
+    line_bad_crc(1, 1'b0);
+
+    // Entry loaded again in mid-frame, so the next frame takes the new mode
+    repeat (M / 2) @(posedge clk);
+    reg_write(0, RegModeTable + 8'(4 * NewMode), new_rows);
+    order_next_row0(1, next_row0);
+    wait_frames(2);
+
+    // Switch frame dropped by rule 4, and the new mode taken by rule 2
+    reg_read(0, RegDropFrames, after);
+    kvr_tb_pkg::check(after == dropped + 1,
+                      $sformatf("end A: %0d frames dropped over the switch frame, expected 1",
+                                after - dropped));
+    expect_reg(0, RegMismatches, '1, mismatches, "MISMATCHES after the switch frame");
+    expect_reg(0, RegStatus, 32'(1 << StatusDropFrame), 32'(1 << StatusDropFrame),
+               "STATUS.DROP_FRAME");
+    expect_reg(0, RegRxSwitches, '1, 0, "RX_SWITCHES");
+    expect_reg(0, RegAlignLosses, '1, 0, "ALIGN_LOSSES");
+    expect_reg(0, RegRxState, 32'h1F, 32'h18 | NewMode, "RX_STATE after the switch");
+    expect_reg(1, RegTxSwitches, '1, 1, "far TX_SWITCHES");
+    expect_reg(1, RegTxState, 32'h37, NewMode, "far TX_STATE after the switch");
+
+    // After the switch frame's row 0, only the tail of the CD 1 frame is
+    // delivered in the old mode, no row of the switch frame is delivered,
+    // and the first beat in the new mode carries the loss mark
+    old_starts = 0;
+    leaked = 0;
+    switch_rows = 0;
+    past_tail = 1'b0;
+    found_new = 1'b0;
+    for (int j = 0; j < order_payload_rows[1].size(); j++)
+      if (order_payload_rows[1][j].cycle > switch_row0 &&
+          order_payload_rows[1][j].cycle < next_row0) switch_rows++;
+    for (int i = 0; i < marked_beats.size(); i++) begin
+      beat = marked_beats[i];
+      if (beat.cycle <= switch_row0) continue;
+      if (beat.user[5:3] == 3'(OldMode) && (beat.user[0] || past_tail)) old_starts++;
+      if (beat.last || beat.user[5:3] != 3'(OldMode)) past_tail = 1'b1;
+      if (!found_new && beat.user[5:3] == 3'(NewMode)) begin
+        found_new = 1'b1;
+        new_beat = beat;
+      end
+      for (int j = 0; j < order_payload_rows[1].size(); j++)
+        if (order_payload_rows[1][j].cycle > switch_row0 &&
+            order_payload_rows[1][j].cycle < next_row0 &&
+            order_payload_rows[1][j].data == beat.data) leaked++;
+    end
+    kvr_tb_pkg::check(old_starts == 0,
+                      $sformatf("end A: %0d beats of an old-mode frame after the switch frame",
+                                old_starts));
+    kvr_tb_pkg::check(switch_rows != 0 && leaked == 0,
+                      $sformatf("end A: %0d of the %0d payload rows of the switch frame delivered",
+                                leaked, switch_rows));
+    kvr_tb_pkg::check(found_new && new_beat.user == OutUserWidth'((NewMode << 3) | 3),
+                      $sformatf("end A: first beat in the new mode found %0d, tuser %h",
+                                found_new, new_beat.user));
+
+    // Every beat from the new mode on reaches A
+    source_on[1] = 1'b0;
+    wait_frames(2);
+    if (found_new) expect_beats_through(1, new_beat.cycle - 1, "after the switch frame");
+    marking = 1'b0;
+    finish_case();
+  endtask
+
   // ===========================================================================
   // Dispatch
   // ===========================================================================
@@ -962,6 +1425,9 @@
       "line_error_rate": case_line_error_rate();
       "stale_accept_after_enable", "stale_refuse_after_enable": case_stale_answer(name);
       "accept_before_timeout": case_accept_before_timeout();
+      "reset_stale_accept", "reset_stale_refuse": case_reset_stale(name);
+      "reset_in_countdown", "rx_enable_in_countdown": case_countdown_restart(name);
+      "skew_spread": case_skew_spread();
       "startup_skew": case_startup_skew();
       "reset_one_edge": case_reset_one_edge();
       default: run_order_case(name);

@@ -305,6 +305,15 @@
     return count;
   endfunction
 
+  // Frames of end e whose row 0 went out after cycle `from`
+  function automatic int unsigned frames_after(int e, longint from);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < order_frames[e].size(); i++)
+      if (order_frames[e][i].row0 > from) count++;
+    return count;
+  endfunction
+
   // Short skew, no gaps and a line that takes a row in every cycle, so row 0
   // of a transmitter recurs every M cycles
   task automatic order_lines();
@@ -427,6 +436,7 @@
     expect_reg(1, RegProtect, 32'hFF, 32'h03, "PROTECT");
     order_expect_refused_count(0);
     order_expect_refused_count(1);
+    expect_first_answer(0);
 
     // Accepted mode at B, held for the whole request because A does not
     // listen and so times out
@@ -584,6 +594,7 @@
     order_table_init();
     order_wait_aligned(0, 12);
     order_wait_aligned(1, 12);
+    expect_first_answer(0);
 
     // Mode 5 is loaded at A only, so B refuses it and each request ends fast
     reg_write(0, RegModeTable + 8'(4 * 5), D / 4);
@@ -710,6 +721,9 @@
     reg_write(0, RegCtrl, 32'h3);
     reg_write(0, RegIrqEnable, 32'(1 << StatusUnderrun));
     order_wait_aligned(1, 12);
+
+    // A SWITCH write in the sweep is refused for the transmit mode only
+    expect_first_answer(0);
 
     // One idle row per frame, in row M-1
     order_next_row0(0, row0);
@@ -1034,6 +1048,10 @@
     order_wait_aligned(1, 12);
     set_switch_cfg(0, 2, 8);
     set_switch_cfg(1, 3, 8);
+    fork
+      expect_first_answer(0);
+      expect_first_answer(1);
+    join
     for (int e = 0; e < Ends; e++) first[e] = order_access_count[e];
     fork
       order_irq_host(0, 160);
