@@ -703,9 +703,9 @@ The following table lists the targets and the make target that measured each.
 
 | Result                                                        | Target          | Measured        | Measured by         |
 |---------------------------------------------------------------|-----------------|-----------------|---------------------|
-| Standard cells in the default build, macros apart             | at most 25,000  | 24,303          | `make frm-synth`    |
-| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,705 ps       | `make frm-synth`    |
-| Top-level runs passing, each checked by the reference model   | all             | 71 of 71        | `make frm-test`     |
+| Standard cells in the default build, macros apart             | at most 25,000  | 23,952          | `make frm-synth`    |
+| Worst setup slack at 320 MHz before placement                 | at least 0      | +1,742 ps       | `make frm-synth`    |
+| Top-level runs passing, each checked by the reference model   | all             | 76 of 76        | `make frm-test`     |
 | First payload beat after the lanes start, worst of 36 runs    | at most 5 frame periods | 3.17 | `make frm-test` |
 | Frames at a bit error ratio of 1e-2 with no lock, alignment or frame lost | 1,000 | 4,000 of 4,000 over four seeds | `make frm-test` (`line_error_rate`) |
 | Switches between random modes, both ways at once, no loss or idle row | 200 | 200 each way | `make frm-test` (`switch_many`) |
@@ -713,19 +713,19 @@ The following table lists the targets and the make target that measured each.
 | Latency from the latest lane's word to `m_axis`               | at most 16 cycles | 8 cycles        | `make frm-perf`     |
 | Protocol models, states and time                              | pass            | 11,452,049 and 6,015,457 states, 94 s and 153 s | `make model` |
 
-The hierarchical synthesis splits the cells as below. The transmitter and
+The hierarchical synthesis of `make frm-synth` splits the cells as below. The transmitter and
 the output FIFO give every FIFO entry its own clock gate in place of a hold
 multiplexer per bit.
 
 | Unit                  | Cells  |
 |-----------------------|--------|
-| kvr_frm_lane (4)      |  6,906 |
-| kvr_frm_deframe       |  4,667 |
-| kvr_frm_tx            |  4,463 |
+| kvr_frm_lane (4)      |  6,527 |
+| kvr_frm_tx            |  4,651 |
+| kvr_frm_deframe       |  4,571 |
 | kvr_frm_csr           |  3,623 |
 | kvr_frm_egress        |  3,569 |
-| kvr_frm_deskew        |  1,381 |
-| kvr_frm_switch        |    697 |
+| kvr_frm_deskew        |  1,355 |
+| kvr_frm_switch        |    773 |
 
 ## Known issues
 
@@ -763,6 +763,18 @@ Every item below has a line and a reason.
   Interface Specification requires of the host.
 - A request that starts while the far end sends a stale answer equal to the
   one it will give this request ignores that answer and runs to its timeout.
+- The checker takes a frame as clean when the BIP-8 of every lane checked
+  good in the next frame, and then requires its delivered rows to equal the
+  sent rows. A synthetic trace of `kvr_frm_synth.py` (kind `errors`, L = 2,
+  M = 128, DeskewDepth 32, bit error ratio 1e-2, seed 7) delivered a beat
+  one bit away from its sent row in a frame marked clean, and the checker
+  failed it. Whether the BIP-8 missed the error or the frame was paired with
+  the wrong BIP was not found. The top-level runs at 1e-2 passed.
+- When a request ends on a refuse and this end is reset before the row 0
+  of the next frame, the reference model does not expect the FAILED_SWITCH
+  increment, because it takes the end of a request from the next frame
+  sent. `reset_stale_refuse` waits one frame after the refuse before its
+  reset, so no case reaches this.
 - The `reset_one_edge` case cannot detect a property that looks back over
   several edges across a reset, because a reset at the top also clears the
   receive enable on which those properties depend. The lane and deskew unit
