@@ -13,7 +13,8 @@
 -- CheckFrom to CheckUntil.
 --
 -- To stay within the time limit a run takes one reset or one clearing of
--- TX_EN, not both, so TX_EN is never cleared again after a reset.
+-- TX_EN, not both, so TX_EN is never cleared again after a reset, and a
+-- reset takes one of the requests.
 const
   NumModes   : 2;
   MaxRows    : 2;
@@ -553,9 +554,10 @@ endruleset;
 -- Reset between two cycles. The frames of a running request stay on the line
 -- and the far end keeps its answer.
 rule "reset"
-  resets > 0 & enables = Enables
+  resets > 0 & enables = Enables & requests > 0
 ==>
   resets := resets - 1;
+  requests := requests - 1;
   if state != TxIdle then
     end_request();
   endif;
