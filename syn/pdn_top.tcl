@@ -16,7 +16,7 @@ set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 # Standard cell grid
 # =============================================================================
 
-define_pdn_grid -name {core} -voltage_domains {CORE} -pins {M6}
+define_pdn_grid -name {core} -voltage_domains {CORE} -pins {M7}
 
 add_pdn_stripe -grid {core} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_stripe -grid {core} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
@@ -24,19 +24,22 @@ add_pdn_stripe -grid {core} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5
   -offset {0.300}
 add_pdn_stripe -grid {core} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} \
   -offset {0.513}
+add_pdn_stripe -grid {core} -layer {M7} -width {0.288} -spacing {0.096} -pitch {10.8} \
+  -offset {2.0}
 
 add_pdn_connect -grid {core} -layers {M1 M2}
 add_pdn_connect -grid {core} -layers {M2 M5}
 add_pdn_connect -grid {core} -layers {M5 M6}
+add_pdn_connect -grid {core} -layers {M6 M7}
 
 # =============================================================================
 # Hard blocks
 # =============================================================================
 
-# Each block brings its own grid up to M5, reached from the M6 stripes
+# Each block brings its own grid up to M6, reached from the M7 stripes
 define_pdn_grid -name {blocks} -voltage_domains {CORE} -macro -cells $::env(BLOCKS) \
   -halo {2.0 2.0 2.0 2.0}
-add_pdn_connect -grid {blocks} -layers {M5 M6}
+add_pdn_connect -grid {blocks} -layers {M6 M7}
 
 # =============================================================================
 # Memory macros

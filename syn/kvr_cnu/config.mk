@@ -54,16 +54,11 @@ export KVR_PORT_REFERENCE = chk_group_q[0]$$_DFF_P_/CLK
 # Power and routing
 # =============================================================================
 
-# The block's grid ends on M5, so signals stay below M6, which the top's grid
-# uses over the block
+# The macros block M1 to M4, so the signals of the block route on M2 to M6,
+# which gives a horizontal layer over the macro columns. The block's grid
+# ends on M6, and the top reaches it from M7 stripes.
 export PDN_TCL           = $(KVR_SYN)/pdn_block.tcl
 export MIN_ROUTING_LAYER = M2
-export MAX_ROUTING_LAYER = M5
-
-# The macros block M2 to M4 and leave no horizontal track below M6, so the
-# global router kept about 6,000 overflows at the macro rows after 20
-# iterations. The congestion is left to the detailed router.
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 10 -congestion_report_iter_step 5 -verbose \
-                           -allow_congestion
+export MAX_ROUTING_LAYER = M6
 
 include $(KVR_SYN)/flow.mk
