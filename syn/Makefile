@@ -28,7 +28,7 @@ ORFS_UNITS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(UNIT_KEEP_SIZE)
 
 .PHONY: synth synth-flat synth-units report pnr pnr-blocks pnr-top pnr-report pnr-drc pnr-clock check-flow \
-        bps-synth bps-pnr bps-pnr-report bps-pnr-drc frm-synth
+        bps-synth bps-pnr bps-pnr-report bps-pnr-drc frm-synth frm-pnr frm-pnr-report
 
 # One flow run at a time, for memory
 .NOTPARALLEL:
@@ -179,3 +179,21 @@ frm-synth: check-flow
 	  $(UNITS)/results/$(FRM_FLOW_DIR)/1_2_yosys.v
 	$(PYTHON) $(SYN)/report.py synth --top kvr_frm_top --reports $(BUILD)/reports/$(FRM_FLOW_DIR) \
 	  --units $(UNITS)/reports/$(FRM_FLOW_DIR)
+
+# =============================================================================
+# Kinvara-FRM layout
+# =============================================================================
+
+FRM_REPORTS := $(BUILD)/reports/$(FRM_FLOW_DIR)
+FRM_LOGS    := $(BUILD)/logs/$(FRM_FLOW_DIR)
+
+frm-pnr: check-flow
+	$(ORFS_FRM) synth
+	$(ORFS_FRM) run RUN_SCRIPT=$(SYN)/timing.tcl RUN_LOG_NAME_STEM=1_synth_timing
+	$(PYTHON) $(SYN)/report.py synth --top kvr_frm_top --reports $(FRM_REPORTS)
+	$(ORFS_FRM) finish
+	$(ORFS_FRM) run RUN_SCRIPT=$(SYN)/finish.tcl RUN_LOG_NAME_STEM=6_finish_corners
+	$(MAKE) --no-print-directory frm-pnr-report
+
+frm-pnr-report:
+	$(PYTHON) $(SYN)/report.py layout --run kvr_frm_top $(FRM_REPORTS) $(FRM_LOGS)
