@@ -37,7 +37,8 @@ endif
         bps-lint bps-elab bps-test bps-unit-tests bps-params bps-perf bps-accuracy bps-synth \
         bps-mutants bps-equivalence bps-pnr bps-gate-smoke bps-gate-xcheck bps-coverage \
         bps-formal \
-        frm-lint frm-elab frm-test frm-unit-tests frm-params frm-perf frm-synth frm-mutants model
+        frm-lint frm-elab frm-test frm-unit-tests frm-params frm-perf frm-synth frm-mutants model \
+        decoder-synth decoder-pnr frm-pnr
 
 # =============================================================================
 # CI entry
@@ -147,10 +148,23 @@ bps-equivalence:
 # Implementation (outside CI)
 # =============================================================================
 
-synth:
+# Every block is synthesized and laid out on its own. A failed block does not
+# stop the others, and the target fails if any block failed.
+SYNTH_BLOCKS := decoder-synth bps-synth frm-synth
+PNR_BLOCKS   := decoder-pnr bps-pnr frm-pnr
+
+synth pnr:
+	@status=0; failed=; \
+	for target in $(if $(filter synth,$@),$(SYNTH_BLOCKS),$(PNR_BLOCKS)); do \
+	  $(MAKE) --no-print-directory $$target || { status=1; failed="$$failed $$target"; }; \
+	done; \
+	test $$status = 0 || echo "$@: failed:$$failed"; \
+	exit $$status
+
+decoder-synth:
 	$(MAKE) --no-print-directory -C $(ROOT)/syn synth BUILD=$(BUILD)/synth ZMAX=128
 
-pnr:
+decoder-pnr:
 	$(MAKE) --no-print-directory -C $(ROOT)/syn pnr BUILD=$(BUILD)/pnr ZMAX=32
 
 # Gate-level checks of the layout netlist, outside CI (make pnr first)
@@ -239,6 +253,9 @@ frm-params frm-perf: frm-%:
 
 frm-synth:
 	$(MAKE) --no-print-directory -C $(ROOT)/syn frm-synth BUILD=$(BUILD)/frm-synth
+
+frm-pnr:
+	$(MAKE) --no-print-directory -C $(ROOT)/syn frm-pnr BUILD=$(BUILD)/frm-pnr
 
 frm-mutants:
 	$(PYTHON) $(ROOT)/dv/mutants/run.py --block frm --build $(BUILD)/frm-mutants --jobs 4

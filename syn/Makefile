@@ -7,7 +7,7 @@ ROOT    := $(abspath ..)
 BUILD   ?= $(ROOT)/build/synth
 ZMAX    ?= 128
 PYTHON  ?= python3
-CORES   ?= 4
+CORES   ?= $(shell nproc)
 
 NICKNAME := kvr_top_z$(ZMAX)
 FLOW_DIR := asap7/$(NICKNAME)/base
@@ -74,11 +74,21 @@ PNR_RUNS    = $(foreach b,$(PNR_BLOCKS),--run $(b) $(BUILD)/reports/$(call block
 pnr: pnr-blocks pnr-top
 	$(MAKE) --no-print-directory pnr-report
 
-# The typical library name of each block is linked to its WC library. The
-# flow's abstract rule names a typical library that the abstract step never
+# A block whose LEF is older than any of its sources or flow settings is laid
+# out again, because the flow's abstract rule has no prerequisites. The
+# typical library name of each block is linked to its WC library. The flow's
+# abstract rule names a typical library that the abstract step never
 # writes when corners are set, so make would otherwise rerun the abstract, and
 # the top's synthesis after it, each time the top needs the block's LEF.
 pnr-blocks: check-flow
+	for b in $(PNR_BLOCKS); do \
+	  lef=$(BUILD)/results/$(call block_dir,$$b)/$$b.lef; \
+	  if test -e $$lef && test -n "$$(find $(ROOT)/rtl $(SYN)/flow.mk $(SYN)/constraint.sdc \
+	        $(SYN)/pdn_block.tcl $(SYN)/$$b -type f -newer $$lef | head -1)"; then \
+	    echo "pnr-blocks: sources changed since the layout of $$b, laying it out again"; \
+	    $(call orfs_block,$$b) clean_all || exit 1; \
+	  fi; \
+	done
 	$(ORFS_PNR) build_macros
 	for b in $(PNR_BLOCKS); do \
 	  dir=$(BUILD)/results/$(call block_dir,$$b); \

@@ -190,25 +190,54 @@ def drc_count(path):
 
 
 NETS = re.compile(r"nets routed (\d+) unrouted (\d+)")
-SLACK = re.compile(r"(\w+) (setup|hold) ws (-?[\d.]+) wns (-?[\d.]+) tns (-?[\d.]+)")
+UNTIMED_PORT = re.compile(r"untimed port (\S+) (\w+) (max|min)")
+UNTIMED = re.compile(r"ports untimed (\d+)")
+CHECK_SETUP = re.compile(r"check_setup (clean|warnings)")
+PERIOD = re.compile(r"clock (\S+) period ([\d.]+)")
+SLACK = re.compile(r"(\w+) (setup|hold) ws (-?[\d.e+]+) wns (-?[\d.e+]+) tns (-?[\d.e+]+) "
+                   r"negative ([01]) timed ([01])")
+
+# The stated clock, 320 MHz, in picoseconds
+CLOCK_PERIODS = {"clk_i": 3125.0}
 
 
 def corner_report(path):
     nets = None
+    untimed = None
+    check_setup = None
+    periods = {}
     slack = {}
+    negative = []
     for line in read(path).splitlines():
         if match := NETS.fullmatch(line):
             nets = (int(match.group(1)), int(match.group(2)))
+        elif UNTIMED_PORT.fullmatch(line):
+            continue
+        elif match := UNTIMED.fullmatch(line):
+            untimed = int(match.group(1))
+        elif match := CHECK_SETUP.fullmatch(line):
+            check_setup = match.group(1)
+        elif match := PERIOD.fullmatch(line):
+            periods[match.group(1)] = float(match.group(2))
         elif match := SLACK.fullmatch(line):
-            slack[match.group(1), match.group(2)] = tuple(map(float, match.group(3, 4, 5)))
+            corner, check = match.group(1, 2)
+            if match.group(7) != "1":
+                fail(f"no path timed for {check} at {corner} in {path}")
+            slack[corner, check] = tuple(map(float, match.group(3, 4, 5)))
+            if match.group(6) == "1":
+                negative.append((corner, check))
         else:
             fail(f"unparsed line in {path}: {line!r}")
     if nets is None:
         fail(f"no net count in {path}")
+    if untimed is None or check_setup is None:
+        fail(f"no port or constraint check in {path}")
+    if periods != CLOCK_PERIODS:
+        fail(f"clocks {periods} in {path}, expected {CLOCK_PERIODS}")
     missing = [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in slack]
     if missing:
         fail(f"no slack for {', '.join(missing)} in {path}")
-    return nets, slack
+    return nets, slack, negative, untimed, check_setup
 
 
 # =============================================================================
@@ -286,7 +315,8 @@ def layout_row(reports, logs):
         "finish__design__instance__count__macros", "finish__design__core__area",
         "finish__timing__setup__ws", "finish__timing__hold__ws"])
     drc = drc_count(reports / "5_route_drc.rpt")
-    (routed, unrouted), slack = corner_report(reports / "6_finish_corners.rpt")
+    (routed, unrouted), slack, negative, untimed, check_setup = \
+        corner_report(reports / "6_finish_corners.rpt")
     route_time, route_memory = step_usage(logs / "5_2_route.log")
 
     if drc != route["detailedroute__route__drc_errors"]:
@@ -300,6 +330,7 @@ def layout_row(reports, logs):
 
     return {
         "routed": routed, "unrouted": unrouted, "drc": drc, "slack": slack,
+        "negative": negative, "untimed": untimed, "check_setup": check_setup,
         "cells": final["finish__design__instance__count__stdcell"],
         "area": float(final["finish__design__instance__area__stdcell"]),
         "macros": final["finish__design__instance__count__macros"],
@@ -342,11 +373,14 @@ def layout_summary(args):
             misses.append(f"{name}: {row['unrouted']} unrouted nets")
         if row["drc"]:
             misses.append(f"{name}: {row['drc']} router DRC violations")
-        for corner in CORNERS:
-            for check in ("setup", "hold"):
-                worst = row["slack"][corner, check][0]
-                if worst < 0:
-                    misses.append(f"{name}: {check} slack {worst:+.1f} ps at {corner}")
+        for corner, check in row["negative"]:
+            worst = row["slack"][corner, check][0]
+            misses.append(f"{name}: {check} slack {worst:+.3f} ps at {corner}")
+        if row["untimed"]:
+            misses.append(f"{name}: {row['untimed']} ports without a min or max path "
+                          "(6_finish_corners.rpt)")
+        if row["check_setup"] != "clean":
+            misses.append(f"{name}: check_setup warnings (6_finish_corners.log)")
     if misses:
         fail("release criteria missed: " + "; ".join(misses))
 
