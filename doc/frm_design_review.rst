@@ -59,9 +59,9 @@ minutes. The following table gives their sizes and results.
 ===============  ================================================  ==========  =======
 Model            Sizes                                             States      Time
 ===============  ================================================  ==========  =======
-``frm_switch``   Two ends, two modes, P of 1 or 2, S = 2, T = 3,   11,452,049  94 s
+``frm_switch``   Two ends, two modes, P of 1 or 2, S = 2, T = 3,   13,247,253  125 s
                  one frame in flight per direction
-``frm_table``    One end, two modes, compare in cycle 0, receive   6,015,457   153 s
+``frm_table``    One end, two modes, compare in cycle 0, receive   6,644,105   201 s
                  mode at the end of cycle 2, answer and schedule
                  at the end of cycle 3, T = 1
 ===============  ================================================  ==========  =======
@@ -83,8 +83,8 @@ counts down or ends on a refuse only on an answer that the far end gave to
 it. A reset of this end, between two cycles, clears the table, the pipeline
 and the held modes, while the far end keeps its answer and the frames of the
 old request. To finish within the limit it allows three requests and either
-one clearing of TX_EN or one reset, and overheads carry a far request only
-before both.
+one clearing of TX_EN or one reset, which takes one of the three requests,
+and overheads carry a far request only before both.
 
 The message model was cut down to finish within the limit. It allows at most
 one host table write after the start, three switch requests, and one loss of

@@ -711,7 +711,7 @@ The following table lists the targets and the make target that measured each.
 | Switches between random modes, both ways at once, no loss or idle row | 200 | 200 each way | `make frm-test` (`switch_many`) |
 | Beats delivered and taken per frame, idle rows, P = 1,020, 765, 127 | P, P and 0 | P, P and 0 over 11 frames each | `make frm-perf` |
 | Latency from the latest lane's word to `m_axis`               | at most 16 cycles | 8 cycles        | `make frm-perf`     |
-| Protocol models, states and time                              | pass            | 11,452,049 and 6,015,457 states, 94 s and 153 s | `make model` |
+| Protocol models, states and time                              | pass            | 13,247,253 and 6,644,105 states, 125 s and 201 s | `make model` |
 
 The hierarchical synthesis of `make frm-synth` splits the cells as below. The transmitter and
 the output FIFO give every FIFO entry its own clock gate in place of a hold
