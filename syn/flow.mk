@@ -57,6 +57,17 @@ export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
 
 # =============================================================================
+# Clock tree
+# =============================================================================
+
+# The flow's arguments, with macros more than 5 um apart on leaf buffers of
+# their own. A leaf shared by a row of register-file macros reached their clock
+# pins, which face one side, through about 500 ps of wire after global routing,
+# against under 100 ps in the estimate after placement, so the hold repair of
+# the routed estimate ran out of room.
+export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 5
+
+# =============================================================================
 # Timing repair
 # =============================================================================
 
