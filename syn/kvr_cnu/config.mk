@@ -34,7 +34,12 @@ KVR_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 # Floorplan
 # =============================================================================
 
-export CORE_UTILIZATION ?= 50
+# The register-file macros have every pin on one edge, and the placer sets
+# them side by side along the block's edges. A 4 um halo leaves 8 um channels
+# for the pins and room beside them for the clock and hold buffers, which the
+# lower utilization pays for.
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO  = 4 4
 
 # Clock pin away from the macros (pins.tcl)
 export PRE_IO_PLACEMENT_TCL = $(KVR_BLOCK)/pins.tcl
