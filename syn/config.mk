@@ -43,9 +43,10 @@ KVR_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 # Floorplan
 # =============================================================================
 
-# The kvr_cnu block counts as used area, so 60% gives a core of about
-# 53,000 square micrometres, near the flat layout's 55,610 at 40%, with fewer
-# power-rail vias in the top's rows
-export CORE_UTILIZATION ?= 60
+# The kvr_cnu block counts as used area. The register-file macros have every
+# pin on one edge, so a 4 um halo leaves 8 um channels between them, with
+# rows for the clock and hold buffers beside the pins, as in the block.
+export CORE_UTILIZATION ?= 50
+export MACRO_PLACE_HALO  = 4 4
 
 include $(KVR_SYN)/flow.mk
