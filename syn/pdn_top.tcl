@@ -20,7 +20,9 @@ define_pdn_grid -name {core} -voltage_domains {CORE} -pins {M7}
 
 add_pdn_stripe -grid {core} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_stripe -grid {core} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
-add_pdn_stripe -grid {core} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} \
+# The rows between two macros are 4 um wide, so the M5 pitch leaves a VDD
+# and a VSS stripe over each of them
+add_pdn_stripe -grid {core} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.976} \
   -offset {0.300}
 add_pdn_stripe -grid {core} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} \
   -offset {0.513}

@@ -105,8 +105,8 @@ pip), and runs `make ci`.
 | `make perf`        | Throughput case, cycles per back-to-back frame                      |
 | `make accuracy`    | Frame error rate against the floating-point model                   |
 | `make equivalence` | eqy and Yosys proofs of the mutants that no test can kill           |
-| `make synth`       | Flat synthesis at ZMax 128, and a hierarchical run for cells per unit |
-| `make pnr`         | Place and route at ZMax 32 from the same config and SDC             |
+| `make synth`       | Flat synthesis at ZMax 128 and a hierarchical run for cells per unit, then `bps-synth` and `frm-synth` |
+| `make pnr`         | Layout of the `kvr_cnu` block and of `kvr_top` at ZMax 32 from the same config and SDC, then `bps-pnr` and `frm-pnr` |
 | `make gate-smoke`  | Smoke case on the synthesized ZMax 32 netlist (after `make pnr`)    |
 | `make gate-xcheck` | Control outputs known after reset, netlist started from X in Icarus |
 
@@ -155,43 +155,66 @@ depend on the RTL, and a copy stops at its first failed case.
 
 ### Layout setup
 
-Both blocks take their flow settings from `syn/flow.mk`, and their configs
-(`syn/config.mk`, `syn/kvr_cnu/config.mk` and `syn/bps_config.mk`) give only
-the design, sources, macros and floorplan. `make pnr` lays out `kvr_cnu` as a
-hard block with its own abstract and per-corner timing libraries through the
-flow's `BLOCKS` rules, and then `kvr_top` at ZMax 32 with it as a macro, from
-the same SDC. The block's clock pin is placed on its top edge between the
-macro columns (`syn/kvr_cnu/pins.tcl`). Its port delays are taken from the
-clock arrival at one of its ungated flops (`KVR_PORT_REFERENCE`), so after
-clock tree synthesis each corner assumes that the top's clock arrives with
-that flop's insertion delay at that corner. The block's power grid ends on M5 and
-its signals route on M2 to M5, so the top's grid and wires pass over it on
-M6 and above. The whole design did not fit the router's memory as one block (known issues), and the
-hierarchy keeps every cell and wire of it in the layout. The block uses 50%
-utilization and the top 60%, which counts the block as used area, at an
-aspect ratio of 1 with a 2 um margin. The flat runs used 40%, which gave a
-core of 55,610 square micrometres at ZMax 32. Kinvara-BPS uses 45%. The
-placement density of 0.60 is the platform default. Hold is repaired to a
-margin of 20 ps (known issues of Kinvara-BPS). The macro halo is 2 um
-instead of the platform's 10 um, because a 10 um ring around each macro would
-block most of the core. Spare macro data columns repeat the data bits rather
-than taking tie cells. The register-file write masks are tied to 1. Driven
-from the write enable, they took the tie cells on macro pins from 2,235 to 28
-after the floorplan, but they put a net of 130 loads on each write enable
-before placement, which gave -1,173 ps of setup slack in `make bps-synth` and
--24,455 ps in the ZMax 32 synthesis, so that change was not kept. The flow
-runs on four threads by default (`CORES` in `syn/Makefile`), and the layout
-of the known issues ran on six (`make pnr CORES=6`). `make pnr` ends with a
-report of routed and unrouted nets, router DRC violations, worst and total
-negative setup and hold slack at the WC and BC corners, cells, macros and
-core area, and fails on any unrouted net, router DRC violation or negative
-setup or hold slack at either corner. The synthesis report of each block
-fails on negative setup slack. `make -C syn pnr-drc`
-counts the router's DRC markers by rule, nearest cell type and distance to a
-macro. `make -C syn pnr-clock BUILD=../build/pnr ZMAX=32 CLOCK_BLOCK=kvr_cnu`
-reports the block's clock tree after clock tree synthesis, with the buffer
-levels, the buffers and the insertion delay at WC and BC of each branch (a
-clock gate or the ungated tree), and without `CLOCK_BLOCK` that of the top.
+`make synth` and `make pnr` take every block of the repository, one after
+another. A block that fails does not stop the others, and the target fails
+when any block failed, naming it. The decoder at ZMax 32 synthesizes to
+about 54,000 cells. A design past 40,000 cells may be laid out unit by
+unit, and `make pnr` lays the decoder out in two parts from one config and
+one SDC. `kvr_cnu` (the lanes and the record
+memories) is laid out first as a hard block through the flow's `BLOCKS`
+rules, with its own abstract and per-corner timing libraries. `kvr_top`
+follows at ZMax 32 with every other unit (`kvr_rot`, `kvr_csr`,
+`kvr_ingest`, `kvr_egress`, `kvr_sched` and `kvr_wram`) and the block as a
+macro. Every unit is thus in one of the two layouts, and the top times the
+paths across the block's boundary with the block's libraries at both
+corners. A block whose LEF is older than its sources or flow settings is
+laid out again. Kinvara-BPS and Kinvara-FRM are laid out whole.
+
+Every layout takes its flow settings from `syn/flow.mk`, and the configs
+(`syn/config.mk`, `syn/kvr_cnu/config.mk`, `syn/bps_config.mk` and
+`syn/frm_config.mk`) give only the design, sources, macros and floorplan.
+The following table gives the floorplan of each layout.
+
+| Layout        | Utilization | Macro halo | Signal layers | Power grid pins |
+|---------------|-------------|------------|---------------|-----------------|
+| `kvr_cnu`     | 40%         | 4 um       | M2 to M6      | M6              |
+| `kvr_top`     | 50%, the block counted as used | 4 um | M2 to M7 | M7       |
+| `kvr_bps_top` | 45%         | 2 um       | M2 to M7      | M6              |
+| `kvr_frm_top` | 45%         | 2 um       | M2 to M7      | M6              |
+
+The register-file macros hold M1 to M4 and have every pin on one edge. The
+block's signals therefore route up to M6, which gives a horizontal layer
+over the macros, and its grid ends on M6, which the top's M7 stripes reach
+from above. The placer sets the block's macros side by side along its
+edges, and a 4 um halo leaves 8 um channels between them, in which the rows
+beside the pins take the clock and hold buffers. The clock tree gives
+macros more than 5 um apart leaf buffers of their own, because a leaf
+shared by a row of macros reached their clock pins through several hundred
+picoseconds of wire after global routing. The block's clock pin is placed
+on its top edge between the macro columns (`syn/kvr_cnu/pins.tcl`). Its
+port delays are taken from the clock arrival at one of its ungated flops
+(`KVR_PORT_REFERENCE`), so after clock tree synthesis each corner assumes
+that the top's clock arrives with that flop's insertion delay at that
+corner. Hold is repaired to a margin of 20 ps (known issues of
+Kinvara-BPS). Spare macro data columns repeat the data bits rather than
+taking tie cells, and the register-file write masks are tied to 1.
+
+The flow runs on as many threads as the machine has cores (`CORES` in
+`syn/Makefile`). Each layout ends with a report of routed and unrouted
+nets, router DRC violations, worst and total negative setup and hold slack
+at the WC and BC corners, cells, macros and core area. It fails on any
+unrouted net, router DRC violation or negative setup or hold slack at
+either corner, on a port that starts or ends no path of the minimum or the
+maximum delay at either corner, on a warning of the timing checks
+(unconstrained endpoints, ports without input or output delay, unclocked
+registers, combinational loops), and on a clock other than the 320 MHz of
+the specification. The synthesis report of each block fails on negative
+setup slack. `make -C syn pnr-drc` counts the router's DRC markers by rule,
+nearest cell type and distance to a macro, and
+`make -C syn pnr-clock BUILD=../build/pnr ZMAX=32 CLOCK_BLOCK=kvr_cnu`
+reports the block's clock tree after clock tree synthesis (buffer levels,
+buffers and insertion delay at WC and BC of each branch), and without
+`CLOCK_BLOCK` that of the top.
 
 ## Measured results
 
@@ -266,112 +289,12 @@ hang.
   moved two cycles later, was smaller only with each rotation level kept as
   its own module, because flat synthesis grows that network. It also changes
   the pipeline, so it has not been taken.
-- `make pnr` has not reached a routed layout at ZMax 32 in four attempts, so
-  the layout criteria of a release are not met. The first two runs (59,915
-  and 52,591 cells after synthesis) finished their first detailed-routing
-  pass with 18,118 and 17,261 violations, mostly end-of-line keep-out,
-  spacing and shorts on M2, and the second reached 10,006 when it was stopped
-  43 minutes into its second pass. Both needed up to 23.7 GB. The next two
-  runs stopped the router after its first pass (`DETAILED_ROUTE_END_ITERATION`
-  of 1, four threads) to count its markers by rule and cell with
-  `make -C syn pnr-drc`, but the router's memory grew steadily through that
-  pass, to 16.9 GB at 20% and 18.7 GB when the run was stopped, and neither
-  run reached its report. The progress lines showed no violation at 10% and
-  20% of the pass. Nearly all of the router's shapes (3.56 million of 3.67
-  million on V1) are the power-rail vias of M1 and M2, whose number grows
-  with the core area, so a smaller core at a higher utilization is the next
-  step. Those runs had 72,553 cells after placement (5,384 of them taps),
-  +1,225 ps of setup slack after global routing with no overflow, and -13 ps
-  of hold slack at the worst corner (flow metric). The flow puts a tie cell on
-  each of 2,235 constant macro pins, most of them write masks. Driving the
-  masks from the write enable took that to 28 after the floorplan but failed
-  timing before placement (layout setup above), so the masks are tied again
-  and the tie cells remain a suspect. The macro LEF pins sit on M4 tracks after placement, which rules out
-  a grid mismatch. The 2 um macro halo, the 0.60 density and the
-  `ICGx1` clock-gate cell, which the platform lists as dont-use, are not
-  ruled on by a DRC count.
-- The hierarchical layout of `make pnr` lays out `kvr_cnu` (the lanes and
-  the record memories) first as a hard block. The block synthesizes at ZMax
-  32 to 32,780 cells and 22 macros (8 `fakeregfile_128x64`, 14
-  `fakeregfile_32x46`), and its floorplan gives a core of 16,824 square
-  micrometres at 50.4% utilization. Two earlier runs stopped at its clock
-  tree synthesis, the second with 1,443 endpoints failing hold by up to
-  175 ps and the hold repair at its limit of 20% of the cells (7,291
-  buffers) with -24.4 ps left. The clock tree figures below are those of
-  `make -C syn pnr-clock`, for the earlier configuration after clock tree
-  synthesis without repair (the flow's `cts` step with
-  `SKIP_CTS_REPAIR_TIMING=1`), and for the present one after the `cts` step
-  of `make pnr`.
-
-  The clock tree synthesis builds one tree for the macros and the four clock
-  gates, one below each gate and one for the 1,804 ungated flops. It then
-  balances them with a chain of delay buffers in front of the ungated tree
-  and of some macros (36 buffers in all), laid on the straight line from the
-  clock pin. The clock pin sat in the top left corner, so that line crossed
-  two rows of macros, and the detailed placement after clock tree synthesis
-  moved the chain's buffers by up to 42.5 um, which took the wire of the
-  six-buffer chain of the ungated tree from about 100 to 240 um
-  (half-perimeter). The ungated flops then sat 12 buffers deep at 624 to
-  718 ps (WC), against 6 or 7 buffers and 450 to 572 ps at the gated flops. The 441 ps of skew reported before ran
-  from the earliest sink at BC (276 ps) to the latest at WC. The options of
-  the clock tree synthesis left the flops spread over 186 ps or more at WC,
-  as the following table shows (WC insertion delay of the flops, each run of
-  the clock tree synthesis on the placement of the earlier configuration and
-  followed by the flow's detailed placement). These runs were made by hand
-  with the flow's steps and the tree walk that `make -C syn pnr-clock` now
-  does, so no committed target reproduces the table. The figures of the
-  present configuration below come from `make -C syn pnr-clock`.
-
-  | Options, besides the flow's defaults                           | Gated flops (ps) | Ungated flops (ps) |
-  |----------------------------------------------------------------|------------------|--------------------|
-  | none                                                           | 450 to 572       | 624 to 718         |
-  | `-sink_clustering_size 10 -sink_clustering_max_diameter 30`    | 471 to 553       | 636 to 698         |
-  | `-distance_between_buffers 30`                                 | 481 to 572       | 628 to 724         |
-  | `-root_buf BUFx4_ASAP7_75t_R`                                  | 493 to 641       | 636 to 709         |
-  | `-macro_clustering_size 48 -macro_clustering_max_diameter 200` | 839 to 934       | 930 to 1,025       |
-  | `-no_insertion_delay`, which drops the delay buffers           | 551 to 645       | 307 to 485         |
-
-  `-delay_buffer_derate 0` left the same 36 delay buffers in the tree, and
-  `-balance_levels` is obsolete in this OpenROAD (warning CTS-0132).
-
-  The block's clock pin is now placed on its top edge between the macro
-  columns (`syn/kvr_cnu/pins.tcl`), where the chain keeps its place. In the
-  present layout the ungated flops sit 12 buffers deep at 461 to 509 ps at
-  WC and 267 to 306 ps at BC, the gated flops 6 or 7 deep at 388 to 531 ps
-  at WC, and the macros at 405 to 605 ps at WC and 242 to 415 ps at BC, so
-  the sinks span 217 ps at WC and 186 ps at BC around a mean insertion delay
-  of 473 ps at WC and 286 ps at BC (`make -C syn pnr-clock`). The port
-  delays follow the clock arrival at the ungated flop `chk_group_q[0]`,
-  which lies within 11 ps of that mean at WC and within 1 ps at BC. After
-  clock tree synthesis 1,064 endpoints failed hold, and the hold repair fixed
-  every one with 3,137 buffers (+20.0 ps of hold and +903.4 ps of setup
-  slack after repair at the worst corner, flow metrics of `make pnr`). The
-  architecture is unchanged, and every flop of the block keeps its gating.
-
-  The first routing attempt of the block was stopped in global routing.
-  After 20 of its 30 congestion iterations 3,072 gcells still overflowed
-  (6,112 in all), 2,403 of them gcells without capacity over the macros,
-  where the macros block M2 to M4 and the block has no layer above M5. Later
-  runs leave the congestion to the detailed router (`-allow_congestion` in
-  `GLOBAL_ROUTE_ARGS` of `syn/kvr_cnu/config.mk`, with 10 iterations). In
-  the present run global routing routed 38,995 nets with 6,039 overflows
-  (2,394 on M2, 1,100 on M3, 2,264 on M4 and 281 on M5) at 38% of the
-  routing resources. The incremental global routing after the repair of the
-  design does not take `-allow_congestion`, and it stopped the run with
-  GRT-0232 (routing congestion too high) after 100 minutes of global routing
-  in all. The detailed routing was therefore not reached, so the routed
-  figures of the block, the layout of the top with the block and the
-  gate-level checks of its routed netlist (`make gate-smoke` and `make gate-xcheck` with
-  `NETLIST=routed`) were not measured, and the taking of the layout unit by
-  unit was not started.
+@@LAYOUT@@
 - Technology mapping runs without a delay target for both blocks, because the
   flow looks for the clock period in the SDC with a pattern that does not match
   its `create_clock` line, which takes the period from a variable. Both
   blocks meet setup before placement (+118 ps at ZMax 128 and +1,712 ps for
   Kinvara-BPS), and the mapping was not repeated with a target.
-- After clock tree synthesis the clock insertion delay is 429 to 780 ps with
-  346 ps of skew, and the flow adds 9,360 hold buffers, about 1,800 of them
-  on input-port paths, against a minimum input delay of 94 ps.
 - The gate-level checks ran on synthesized ZMax 32 netlists, not on a routed
   one. `make gate-xcheck` passed on the netlist of the current RTL (53,779
   cells), with every listed control output known for 400 cycles after reset
@@ -692,6 +615,7 @@ and `frm-test`.
 | `make frm-perf`      | Rate, idle rows and latency at L = 4, M = 1,024 for P = 1,020, 765 and 127 |
 | `make frm-mutants`   | The one-line RTL faults of `dv/mutants/frm_mutants.tsv`             |
 | `make frm-synth`     | Flat synthesis and timing of the default build, and cells per unit  |
+| `make frm-pnr`       | Place and route of the default build from the shared flow settings and SDC |
 | `make model`         | The two Murphi models of the switching protocol, with rumur        |
 
 `make model` needs the Debian package `rumur`, which `.ci/run` does not
@@ -705,6 +629,9 @@ The following table lists the targets and the make target that measured each.
 |---------------------------------------------------------------|-----------------|-----------------|---------------------|
 | Standard cells in the default build, macros apart             | at most 25,000  | 23,952          | `make frm-synth`    |
 | Worst setup slack at 320 MHz before placement                 | at least 0      | +1,742 ps       | `make frm-synth`    |
+| Router DRC violations and unrouted nets after routing         | 0 and 0         | 0 and 0 of 28,764 | `make frm-pnr`    |
+| Worst setup and hold slack after routing at WC                | at least 0      | +1,311.0 ps and +62.6 ps | `make frm-pnr` |
+| Worst setup and hold slack after routing at BC                | at least 0      | +1,861.9 ps and +19.2 ps | `make frm-pnr` |
 | Top-level runs passing, each checked by the reference model   | all             | 76 of 76        | `make frm-test`     |
 | First payload beat after the lanes start, worst of 36 runs    | at most 5 frame periods | 3.17 | `make frm-test` |
 | Frames at a bit error ratio of 1e-2 with no lock, alignment or frame lost | 1,000 | 4,000 of 4,000 over four seeds | `make frm-test` (`line_error_rate`) |
@@ -731,9 +658,12 @@ multiplexer per bit.
 
 Every item below has a line and a reason.
 
-- No layout of Kinvara-FRM has been run, so the routed-layout part of its
-  timing target (no DRC violation and no negative slack at both corners) is
-  not measured, and the synthesized netlist has not been simulated.
+- The layout holds 29,938 cells in a core of 10,219 square micrometres, and
+  its router took 103 minutes and 8.4 GB on two threads. It was run before
+  the clock tree setting of `syn/flow.mk` that gives distant macros leaf
+  buffers of their own, and was not run again after that change.
+- The synthesized and routed netlists of Kinvara-FRM have not been
+  simulated. The block has no gate-level targets yet.
 - The formal proofs named by the architecture plan (ordering and exactly-once
   delivery, the countdown, table protection and alignment at L = 2, M = 32)
   are not written, and no coverage figure of the block's RTL is measured.
