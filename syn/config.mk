@@ -49,4 +49,8 @@ KVR_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 export CORE_UTILIZATION ?= 50
 export MACRO_PLACE_HALO  = 4 4
 
+# Hold repair cap (repair.tcl)
+export PRE_CTS_TCL          = $(KVR_SYN)/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KVR_SYN)/repair.tcl
+
 include $(KVR_SYN)/flow.mk
