@@ -73,13 +73,14 @@ register header for software is in `sw/`.
 ## Release 1.0
 
 Release 1.0 has every feature of the specification, and no data corruption
-or hang is known. It misses two figures of the specification, which the
-known issues list with their best values. The cells per lane are above the
-target, and `make pnr` has not reached a routed layout at ZMax 32, so the
-layout criteria of a release (every net routed, no router DRC violation and
-no negative slack at either corner) are not met. The `kvr_cnu` block of the
-hierarchical layout passes clock tree synthesis and hold repair, and its
-global routing stops on congestion (known issues).
+or hang is known. It misses one figure of the specification, the standard
+cells per lane, which the known issues list with its best value. `make pnr`
+lays out the `kvr_cnu` block at ZMax 32 with every net routed, no router
+DRC violation and no negative slack at either corner, and Kinvara-BPS and
+Kinvara-FRM likewise. The layout of `kvr_top` with the block passes global
+routing with no overflow and no negative slack, and its detailed routing
+has not been run to its end, so the layout criteria of a release are not
+confirmed for the top (known issues).
 
 ## Build and test
 
@@ -196,8 +197,13 @@ port delays are taken from the clock arrival at one of its ungated flops
 (`KVR_PORT_REFERENCE`), so after clock tree synthesis each corner assumes
 that the top's clock arrives with that flop's insertion delay at that
 corner. Hold is repaired to a margin of 20 ps (known issues of
-Kinvara-BPS). Spare macro data columns repeat the data bits rather than
-taking tie cells, and the register-file write masks are tied to 1.
+Kinvara-BPS). The hold repair of the top may add buffers up to 40% of its
+instances (`syn/repair.tcl`) instead of the repair's default of 20%,
+because the clock tree of the top matches the insertion delay inside the
+block, which leaves every input port several hundred picoseconds short of
+its minimum delay before repair. Spare macro data columns repeat the data
+bits rather than taking tie cells, and the register-file write masks are
+tied to 1.
 
 The flow runs on as many threads as the machine has cores (`CORES` in
 `syn/Makefile`). Each layout ends with a report of routed and unrouted
@@ -226,10 +232,10 @@ The following table lists the targets and the make target that measured each.
 | Frame errors where floating point fails 5% of 4,000 frames           | at most 7.5%     | 5.90%                                               | `make accuracy`                       |
 | Standard cells per lane at ZMax 128, macros apart                    | at most 700      | 1,111 (missed)                                      | `make synth`                          |
 | Worst setup slack at 320 MHz, ZMax 128, before placement             | at least 0       | +118 ps                                             | `make synth`                          |
-| Flat layout at ZMax 32: router DRC violations, every net routed      | 0                | 10,006, run stopped (missed)                        | `make pnr`                            |
-| Flat layout at ZMax 32: setup and hold slack, WC and BC              | at least 0       | not reached (missed)                                | `make pnr`                            |
-| Layout of `kvr_cnu` at ZMax 32: unrouted nets, DRC violations, slack | 0, 0, at least 0 | 6,039 global routing overflows, stopped (missed)    | `make pnr`                            |
-| Layout of `kvr_top` with `kvr_cnu`: the same figures                 | 0, 0, at least 0 | not run (missed)                                    | `make pnr`                            |
+| Layout of `kvr_cnu` at ZMax 32: unrouted nets, router DRC violations | 0 and 0        | 0 and 0 of 37,131 nets                              | `make pnr`                            |
+| Layout of `kvr_cnu`: worst setup and hold slack at WC and at BC      | at least 0       | +855.5 and +31.1 ps, +1,695.0 and +11.8 ps          | `make pnr`                            |
+| Layout of `kvr_top` with `kvr_cnu`: unrouted nets, router DRC violations | 0 and 0      | no global routing overflow; detailed routing not finished (missed) | `make pnr`                            |
+| Layout of `kvr_top` with `kvr_cnu`: worst setup and hold slack at WC and at BC | at least 0 | +354.7 and +20.5 ps at the worst corner after global routing; routed figures not measured (missed) | `make pnr`                    |
 | Gate-level checks on the routed netlist of the top                   | pass             | not run (missed)                                    | `make gate-smoke`, `make gate-xcheck` |
 
 The floating-point model fails 5.00% of the 4,000 frames at Eb/N0 2.99 dB,
@@ -289,7 +295,30 @@ hang.
   moved two cycles later, was smaller only with each rotation level kept as
   its own module, because flat synthesis grows that network. It also changes
   the pipeline, so it has not been taken.
-@@LAYOUT@@
+- The layout of `kvr_top` with `kvr_cnu` has not been routed to its end.
+  Its run (41,029 cells and 18 macros, the block among them, in a core of
+  71,970 square micrometres) passed global routing with no overflow, +354.7
+  ps of setup and +20.5 ps of hold slack at the worst corner. Its detailed
+  routing was stopped at 80% of the first pass, after 21 minutes on eight
+  threads and at 17.7 GB, so that the machine could take the CI run, and its
+  routed figures and the gate-level checks of its routed netlist were not
+  measured. That run was placed against the abstract of the block taken
+  after the block's global routing, so that the two runs overlapped. The
+  abstract written after the block's final step has the same LEF, line by
+  line, and its WC and BC timing libraries replaced the earlier ones before
+  the top's clock tree synthesis, while the top's synthesis and placement
+  used the earlier ones. `make pnr` from a clean checkout runs the block and
+  then the top, and that order has not been run whole for the present
+  settings. The router's memory (17.7 GB part way through its first pass)
+  leaves little room for other jobs on a 24 GB machine.
+- The clock tree of `kvr_top` gives its flops 580 ps (BC) to 880 ps (WC) of
+  insertion delay at the register block, most of it a chain of delay buffers
+  that matches the insertion delay inside `kvr_cnu`. Every input port, whose
+  minimum input delay is 94 ps from the clock port, then needs several
+  hundred picoseconds of hold delay. After global routing the hold repair
+  had fixed every path (+20.5 ps at the worst corner, 1,473 buffers in that
+  step). Balancing the top's tree without the block's insertion delay would
+  move that hold delay to the inputs of the block, and it was not tried.
 - Technology mapping runs without a delay target for both blocks, because the
   flow looks for the clock period in the SDC with a pattern that does not match
   its `create_clock` line, which takes the period from a variable. Both
@@ -460,9 +489,9 @@ The following table lists the targets and the make target that measured each.
 | Cover points of the Kinvara-BPS Test Plan hit                 | all             | all             | `make bps-coverage`, `make bps-test` |
 | Flow and register properties proved by k-induction            | all             | 14 of 14 tasks  | `make bps-formal`   |
 | Mutants killed, proved equivalent or waived                   | all             | 42 of 42        | `make bps-mutants`  |
-| Router DRC violations and unrouted nets after routing         | 0 and 0         | 0 and 0 of 30,623 | `make bps-pnr`   |
-| Worst setup and hold slack after routing at WC                | at least 0      | +1,332.5 ps and +55.7 ps | `make bps-pnr` |
-| Worst setup and hold slack after routing at BC                | at least 0      | +2,144.6 ps and +13.6 ps | `make bps-pnr` |
+| Router DRC violations and unrouted nets after routing         | 0 and 0         | 0 and 0 of 29,975 | `make bps-pnr`   |
+| Worst setup and hold slack after routing at WC                | at least 0      | +1,333.7 ps and +55.9 ps | `make bps-pnr` |
+| Worst setup and hold slack after routing at BC                | at least 0      | +2,128.1 ps and +11.4 ps | `make bps-pnr` |
 | Top-level cases bit-exact on the routed netlist               | pass            | 2 of 2          | `make bps-gate-smoke` |
 | Control outputs known for 400 cycles after reset              | pass            | pass            | `make bps-gate-xcheck` |
 
@@ -493,14 +522,14 @@ hierarchical figures of the other units are of the RTL before that change.
 Every item below has a line and a reason. None is a known data corruption or
 hang.
 
-- The layout holds 31,763 cells in a core of 11,693 square micrometres, and
-  its router took 36 minutes and 10.1 GB on six threads. The flow adds 2,100
-  hold buffers, because it repairs hold to a margin of 20 ps. A run on the
-  same RTL without that margin routed every net with no DRC violation but
-  ended with -3.8 ps of hold slack at BC (-42.2 ps in all) on paths into
+- The layout holds 31,115 cells in a core of 11,693 square micrometres, and
+  its router took 49 minutes and 9.1 GB on three threads. The flow adds
+  1,464 hold buffers, because it repairs hold to a margin of 20 ps. A run on
+  an earlier RTL without that margin routed every net with no DRC violation
+  but ended with -3.8 ps of hold slack at BC (-42.2 ps in all) on paths into
   register-file macro pins, where the extraction after detailed routing took
   a few picoseconds from the estimate after global routing. The BC hold
-  slack of +13.6 ps is the smallest margin of the layout.
+  slack of +11.4 ps is the smallest margin of the layout.
 - The gate-level smoke build replaces the sequential cells of the netlist by
   the simple models of `dv/gate/asap7_seq_cells.v`, because Verilator passes
   data through two of the library's flop models on one clock edge, and fails
