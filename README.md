@@ -140,11 +140,12 @@ that machine do not represent an idle one and are not given.
 | `params`                     | 542 s          |
 | Total                        | 5,909 s        |
 
-`.ci/run` took 35 minutes of wall time on all eight cores of the machine
-(`JOBS=8`), on a clean clone with an empty HOME, with 122 minutes of user
-and 12 minutes of system time, and nothing else running for most of it.
-Every target passed, `frm-test` with 71 of 71 top-level runs. The earlier
-measurement below predates Kinvara-FRM.
+`.ci/run` took 109 minutes of wall time on four cores of the eight-core
+machine (`taskset -c 4-7`, so `JOBS=4`), on a clean clone with an empty
+HOME, with 216 minutes of user and 13 minutes of system time, while layouts
+ran on the other cores. Every target passed, `frm-test` with 76 of 76
+top-level runs. An earlier run on all eight cores with little else running
+took 35 minutes.
 
 `.ci/run` with every Kinvara-BPS target took 4,805 s (80 minutes) on two
 cores of the eight-core machine (`taskset -c 0,1`, so `JOBS=2`), on a clean
